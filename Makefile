@@ -1,0 +1,57 @@
+# Sussex-LDPC build and test
+
+BUILD     ?= build
+PYTHON    ?= python3
+VERILATOR ?= verilator
+SLANG     ?= slang
+YOSYS     ?= yosys
+RESULTS   := $(BUILD)/results
+
+export TMPDIR := /tmp
+
+# Unit fragments append to these
+TEST_TARGETS :=
+LINT_TOPS    :=
+RTL_F        := rtl/sx_ldpc_inline.f
+
+VERILATOR_LINT := $(VERILATOR) --lint-only -Wall --timing -Wno-fatal-unused \
+	rtl/lint/waivers.vlt
+
+include $(sort $(wildcard mk/*.mk))
+
+.PHONY: all setup lint test elab clean help
+
+all: lint test elab
+
+help:
+	@echo "setup  install the pinned Python packages"
+	@echo "lint   Verilator -Wall and slang on each shipped top"
+	@echo "test   unit and top-level tests, closing with a pass and fail count"
+	@echo "elab   Yosys reads the design and checks for latches, loops and bad nets"
+	@echo "model  protocol models with rumur (outside CI)"
+
+setup:
+	$(PYTHON) -m pip install --quiet -r requirements.txt
+
+lint:
+	@$(PYTHON) scripts/gen_regs.py --check
+	@$(PYTHON) scripts/lint.py --filelist $(RTL_F) --tops "$(LINT_TOPS)" \
+		--waivers rtl/lint/waivers.vlt --build $(BUILD)/lint
+
+test:
+	@rm -rf $(RESULTS) && mkdir -p $(RESULTS)
+	@status=0; for t in $(TEST_TARGETS); do \
+		echo "== $$t"; \
+		$(MAKE) --no-print-directory $$t || status=1; \
+	done; \
+	$(PYTHON) scripts/test_summary.py --results $(RESULTS) \
+		--targets "$(TEST_TARGETS)" --known dv/known_issues.txt || status=1; \
+	exit $$status
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	$(PYTHON) scripts/elab.py --filelist $(RTL_F) --tops "$(LINT_TOPS)" \
+		--build $(BUILD)/elab
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,655 @@
+Sussex-LDPC interface specification
+===================================
+
+Sussex-LDPC decodes 3GPP NR PUSCH transport blocks coded with the LDPC codes of
+TS 38.212. You push a job for each transport block over APB and stream its
+LLRs in. The block splits the LLRs into code blocks, recovers each code
+block's circular buffer, combines it with the HARQ soft buffer that it keeps
+in DDR, decodes it with layered offset min-sum, checks the CRCs and sends the
+hard bits out. Results become final only after a passing test sweep of the
+decoder array, so you receive each result followed later by a commit or an
+abort message for its epoch.
+
+This document is what the block does as seen at its ports and registers. It is
+written so that a reference model and a testbench can be built from it alone.
+Section references of the form "38.212 §5.4.2.1" are to 3GPP TS 38.212, NR
+multiplexing and channel coding.
+
+Variants
+--------
+
+The block ships in two variants that share one core and differ only at the
+edge.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variant
+     - LLR input
+     - Result output
+     - Job source
+   * - ``sx_ldpc_inline``
+     - AXI4-Stream slave, 512 bits
+     - AXI4-Stream master, 256 bits
+     - APB job registers
+   * - ``sx_ldpc_lookaside``
+     - read by its AXI4 host master from host memory
+     - written by its AXI4 host master to host memory
+     - descriptor ring in host memory
+
+Both variants keep the soft buffer in DDR through a 512-bit AXI4 master and
+take registers over APB. There is one clock (``clk``, 333 MHz) and one
+synchronous active-low reset (``rst_n``) for the whole block, AXI and APB
+included.
+
+Inline ports
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Clock for every port
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, high while any enabled interrupt status bit is set
+   * - ``apb_*``
+     - 
+     - 
+     - APB4 completer: ``apb_paddr[11:0]``, ``apb_psel``, ``apb_penable``,
+       ``apb_pwrite``, ``apb_pwdata[31:0]``, ``apb_pstrb[3:0]``,
+       ``apb_pprot[2:0]`` in; ``apb_prdata[31:0]``, ``apb_pready``,
+       ``apb_pslverr`` out
+   * - ``s_llr_*``
+     - 
+     - 
+     - AXI4-Stream slave: ``s_llr_tvalid``, ``s_llr_tdata[511:0]``,
+       ``s_llr_tlast`` in; ``s_llr_tready`` out
+   * - ``m_res_*``
+     - 
+     - 
+     - AXI4-Stream master: ``m_res_tvalid``, ``m_res_tdata[255:0]``,
+       ``m_res_tlast`` out; ``m_res_tready`` in
+   * - ``m_sb_*``
+     - 
+     - 
+     - AXI4 manager for the soft buffer, 40-bit address, 512-bit data, 4-bit
+       IDs, all five channels with the signals ``id``, ``addr``, ``len``,
+       ``size``, ``burst``, ``cache``, ``prot``, ``valid``, ``ready`` on AW and
+       AR, ``data``, ``strb``, ``last``, ``valid``, ``ready`` on W, ``id``,
+       ``resp``, ``valid``, ``ready`` on B and ``id``, ``data``, ``resp``,
+       ``last``, ``valid``, ``ready`` on R (for example ``m_sb_arid[3:0]``)
+
+Every port follows its protocol's rules. A valid signal, once asserted, stays
+asserted with stable payload until the handshake completes.
+
+Reset
+-----
+
+While ``rst_n`` is low, every ready and valid output (``s_llr_tready``,
+``m_res_tvalid``, ``m_sb_awvalid``, ``m_sb_wvalid``, ``m_sb_arvalid``,
+``m_sb_bready``, ``m_sb_rready``) and ``apb_pready`` are low, and ``irq`` is
+low, so no port accepts or offers a transfer. Reset must be held for at least
+four cycles.
+
+Reset returns every register to its reset value, empties the job queue and the
+status table (every entry reads as free), empties every HARQ context (a
+retransmission after reset decodes from its own LLRs alone), enables all 25
+lane groups, and sets the epoch counter to zero. Reset does not clear the
+soft buffer in DDR, and the block never reads a half that its contexts do not
+record as written. Responses to transfers issued before reset are not
+expected. The memory behind ``m_sb`` must be reset together with the block.
+
+In the first cycle after ``rst_n`` rises, an APB access completes normally.
+``s_llr_tready`` stays low until a job is queued. The block issues nothing on
+``m_sb`` until a job starts.
+
+Registers
+---------
+
+Registers are 32 bits wide at word-aligned byte addresses. ``apb_pready`` is
+asserted in the access phase of every transfer, so every access takes two
+cycles. Byte strobes are ignored and every write writes the whole register.
+An access to an unmapped address, a write to a read-only register, and a push
+into a full queue complete with ``apb_pslverr`` high and change nothing. A
+read of a write-only register returns zero.
+
+Access types: RW is read and write, RO is read only, W1C clears the bits
+written with one, WO is write only and W1 is a write-one pulse that reads as
+zero.
+
+The register map below is generated, together with the C header
+``sw/include/sx_ldpc_regs.h``, from ``doc/registers.csv`` by
+``scripts/gen_regs.py``. The status table entries are described under "Job
+queue and status table".
+
+.. include:: registers.rst
+
+A register that hardware updates and software writes in the same cycle takes
+the software write, except that W1C and hardware set meet as follows: a bit
+that hardware sets in the cycle software clears it stays set. A status-table
+read returns the entry as it was at the end of the previous cycle.
+
+Job descriptor
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Meaning
+   * - 0
+     - [20:0]
+     - TBS
+     - Transport-block size A in bits
+   * - 0
+     - [24]
+     - BG
+     - Base graph, 0 for BG1 and 1 for BG2
+   * - 0
+     - [26:25]
+     - RV
+     - Redundancy version 0 to 3
+   * - 0
+     - [27]
+     - NEW_DATA
+     - 1 overwrites the HARQ soft buffer, 0 adds to it
+   * - 0
+     - [28]
+     - LBRM
+     - Limited-buffer rate matching
+   * - 1
+     - [23:0]
+     - G
+     - Number of LLRs for the transport block
+   * - 1
+     - [27:24]
+     - QM
+     - Modulation order
+   * - 1
+     - [30:28]
+     - NL
+     - Number of layers
+   * - 2
+     - [23:0]
+     - TBS_LBRM
+     - Transport-block size for limited-buffer rate matching
+   * - 3
+     - [7:0]
+     - SLOT
+     - HARQ soft-buffer slot, 0 to 255
+   * - 3
+     - [13:8]
+     - MAX_ITER
+     - Maximum iterations, 0 for DEFAULT_ITER
+   * - 3
+     - [31:16]
+     - TAG
+     - Host tag, returned in the result
+
+The offset in DECODE_CFG and the resolved iteration limit are latched when
+the job is pushed.
+
+Job queue and status table
+--------------------------
+
+A push takes the next of 32 handles in order (0, 1, ..., 31, 0, ...). A handle
+stays in use from its push until its job reaches a final state (committed,
+aborted, cancelled or rejected). A push while all 32 handles are in use fails
+with PSLVERR and changes nothing. Jobs reach their final states in handle
+order, so the queue is a ring. The status entry of a handle keeps its final
+values until the handle is pushed again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - [2:0]
+     - STATE: 0 free, 1 queued, 2 running, 3 done (result sent, awaiting
+       commit), 4 committed, 5 aborted, 6 cancelled, 7 rejected
+   * - 0
+     - [7:4]
+     - REJECT code (table below), 0 when accepted
+   * - 0
+     - [15:8]
+     - EPOCH the job ran in (valid from RUNNING)
+   * - 0
+     - [20:16]
+     - ERRORS: [16] LLR packet short, [17] LLR packet long, [18] soft-buffer
+       read error, [19] soft-buffer write error, [20] array failed
+   * - 0
+     - [31:24]
+     - C, the number of code blocks (valid from RUNNING)
+   * - 1
+     - [15:0]
+     - TAG
+   * - 1
+     - [23:16]
+     - SLOT
+   * - 1
+     - [29:24]
+     - highest iteration count over the job's code blocks
+   * - 2 to 6
+     - 
+     - CB_OK bitmap: bit r of the 160-bit field (word 2 bit 0 is r = 0) is set
+       when code block r ended with a zero syndrome and a passing CRC
+   * - 7
+     - [0]
+     - TB_OK, the transport-block CRC passed
+   * - 7
+     - [15:8]
+     - number of code blocks that failed
+
+Rejection
+---------
+
+The block checks every job when it reaches the head of the queue. A rejected
+job touches no soft buffer, its LLR packet is still consumed, and its result
+carries the reject code with no payload. The first matching row applies.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Condition
+   * - 8
+     - TBS_RANGE
+     - A is zero, or C exceeds 152
+   * - 1
+     - QM
+     - Qm is not 1, 2, 4, 6 or 8
+   * - 2
+     - NL
+     - Nl is not 1 to 4
+   * - 3
+     - G_MULTIPLE
+     - G is not a multiple of Nl x Qm
+   * - 9
+     - G_SHORT
+     - G is less than C x Nl x Qm, so a code block would get no LLR
+   * - 4
+     - CB_DIVISIBLE
+     - B' is not divisible by C
+   * - 5
+     - NO_LIFTING
+     - no lifting size satisfies Kb x Zc >= K'
+   * - 6
+     - LBRM_ZERO
+     - limited buffer is on and TBS_LBRM is zero
+   * - 10
+     - NCB_SHORT
+     - Ncb holds no position outside the filler range
+   * - 11
+     - MAX_ITER
+     - the resolved iteration limit is zero
+   * - 7
+     - HARQ_MISMATCH
+     - a retransmission reads a written half whose base graph, Zc or C
+       differ from the job's
+
+Codes 1 to 6 and 8 to 11 are decided from the descriptor. Code 7 is decided
+when the job starts, because it depends on the HARQ context at that moment.
+
+Transport-block arithmetic
+--------------------------
+
+The block follows 38.212 §5.1 (CRC), §5.2.2 (code-block segmentation), §5.3.2
+(lifting sizes) and §5.4.2 (rate matching) with these values.
+
+- TB CRC: L = 24 (CRC24A) when A > 3824, else L = 16 (CRC16). B = A + L.
+- Segmentation: Kcb = 8448 on BG1 and 3840 on BG2. When B <= Kcb, C = 1 and
+  B' = B with no code-block CRC. Otherwise C = ceil(B / (Kcb - 24)) and
+  B' = B + 24 C, and every code block carries a CRC24B. K' = B' / C.
+- Kb is 22 on BG1. On BG2 it is 10 when B > 640, 9 when B > 560, 8 when
+  B > 192, and 6 otherwise.
+- Zc is the smallest lifting size of 38.212 Table 5.3.2-1 with Kb x Zc >= K',
+  and iLS is its set index. K = 22 Zc on BG1 and 10 Zc on BG2. F = K - K'.
+- N = 66 Zc on BG1 and 50 Zc on BG2. Ncb = N, or with limited buffer
+  Ncb = min(N, floor(3 x TBS_LBRM / (2 C))), which is floor(TBS_LBRM /
+  (C x 2/3)).
+- E: with q = G / (Nl Qm), code blocks r <= C - (q mod C) - 1 get
+  E = Nl Qm floor(q / C) and the others E = Nl Qm ceil(q / C).
+- k0 = floor(x Ncb / N) Zc with x from 38.212 Table 5.4.2.1-2 for the base
+  graph and rv (0 for rv 0).
+
+Circular-buffer positions are numbered in the punctured domain: position p
+holds codeword bit p + 2 Zc, so position p belongs to column 2 + floor(p / Zc)
+and lane p mod Zc. Filler positions are [K' - 2 Zc, K - 2 Zc). Ncb' is Ncb less
+the filler positions below Ncb.
+
+Rate recovery
+-------------
+
+LLR format. Channel LLRs are 8-bit two's complement, positive for a bit that
+is more likely zero. The input value -128 is read as -127, so every stored
+value lies in [-127, 127].
+
+Split. The job's G LLRs f_0 ... f_{G-1} arrive in code-block order, E_0 LLRs
+for code block 0 and so on.
+
+De-interleaving (38.212 §5.4.2.2). Within code block r, e_{i E/Qm + j} =
+f_{i + j Qm} for row i in 0 to Qm - 1 and j in 0 to E/Qm - 1.
+
+Bit selection (38.212 §5.4.2.1). e_k goes to the position reached by the k-th
+step of the walk that starts at k0, advances by one, skips filler positions
+and wraps at Ncb. When E exceeds Ncb', positions take more than one LLR.
+
+Accumulation. Every position of the code block starts at zero and each LLR is
+added with saturation to [-127, 127] after every addition. Because saturation
+makes the sum depend on order, the order is fixed: the LLRs of a code block
+are taken in chunks of 64 consecutive j, chunk 0 holding j = 0 to 63, and
+within a chunk row 0 first, then row 1 and so on, and within a row in
+increasing j. Where nothing saturates, the result equals the plain sum.
+
+Combining. For new data the recovered value is stored as it is. For a
+retransmission the stored value of the half it reads is added with saturation
+to [-127, 127]. Filler positions always hold +127, the known-zero value.
+Positions that no transmission of the stored half or of this job reached hold
+zero.
+
+Coverage. The positions a transmission reaches are the positions visited by
+the walk until its E-th LLR, including the fillers it skips, or every position
+below Ncb when E >= Ncb'. The covered columns are the columns of those
+positions. Each half keeps the union of the covered columns of every
+transmission combined into it. Rows 0 to 3 of the base graph are always
+active. Row m from 4 up is active when its degree-one parity column (column
+m + 22 on BG1 and m + 10 on BG2) is covered.
+
+HARQ soft buffer
+----------------
+
+Each HARQ slot has two halves in DDR. One byte holds one position as an 8-bit
+two's complement value. Position p of code block r in half h of slot s is at
+byte address
+
+  SB_BASE + (s << SLOT_SHIFT) + (h << HALF_SHIFT) + (r << CB_SHIFT) + p
+
+Every read and write is a 16-beat INCR burst of 64-byte beats (AxLEN 15,
+AxSIZE 6, AxBURST 1, AxCACHE 0011, AxPROT 000) at a 1 KiB-aligned address.
+Every write strobe is set. Reads use IDs 0 to 15, at most 16 are outstanding,
+and no two outstanding reads share an ID. Writes use ID 0. The memory may
+return read data in any order across IDs.
+
+The span of a code block is the set of bursts that contain a position of a
+covered column below Ncb. A job reads the bursts of its code block that lie
+in the span of the half it reads, and writes every burst in the span of the
+half it writes. Positions of a written burst that are at or beyond Ncb are
+written as zero.
+
+The context of a slot records the committed half (or none), and for each half
+its coverage and the base graph, Zc and C of its transport block. A job reads
+and updates its slot's context in one cycle when it starts:
+
+.. list-table::
+   :header-rows: 1
+
+   * - The job finds its slot
+     - It reads
+     - It writes
+   * - not pending
+     - the committed half, if the job is a retransmission and a committed
+       half exists; nothing otherwise
+     - the other half, which becomes pending in the job's epoch
+   * - pending in the job's own epoch
+     - the pending half, if the job is a retransmission
+     - the pending half, in place
+   * - pending in an older uncommitted epoch
+     - the job waits at the head of the queue until that epoch commits or
+       aborts
+     - 
+
+A retransmission that finds no written half decodes its own LLRs alone. A
+job's first read of a slot is issued only after every earlier write to that
+slot has its write response. The order of the reads and writes of different
+slots is free.
+
+Soft-buffer errors stay with their job and never abort an epoch. An SLVERR or
+DECERR on a read makes every stored value of that burst zero (an erasure),
+sets the read-error flag of the job, and the slot flips at commit as usual. An
+error response on a write sets the write-error flag. At commit, a slot whose
+pending half saw a write error does not flip. If a new-data job wrote into
+that pending half, the slot is emptied instead (no committed half, no
+coverage), so that a later retransmission does not combine with an older
+transport block.
+
+Decoding
+--------
+
+Number formats. The decoder's posterior LLRs P are 10-bit two's complement in
+[-511, 511]. Check messages R are 7-bit, a sign and a magnitude in [0, 63]. The
+initial posterior of every position is its combined 8-bit value. Punctured
+columns 0 and 1 and positions outside the coverage start at zero, and filler
+positions start at +127 whether or not they are below Ncb.
+
+Graph. Row m of the base graph connects check lane z of the row to lane
+(z + V mod Zc) mod Zc of column j for every non-null entry V of row m, column
+j, with V from the table of set index iLS (38.212 Table 5.3.2-2 and 5.3.2-3).
+The edges of a row are numbered by increasing column.
+
+Layer update. One iteration processes every active row once, in the layer
+order of the job's base graph and active rows. For a row with edges
+e = 0 ... d - 1 and for every check lane:
+
+1. Q_e = sat10(P_e - R_e), where R_e is the row's check message to edge e
+   from the previous iteration, and zero in the first iteration.
+2. a_e = min(abs(Q_e), 63) and s_e = 1 when Q_e < 0.
+3. min1 is the smallest a_e, k1 the lowest edge index with a_{k1} = min1,
+   min2 the smallest a_e over e != k1, and S the exclusive or of every s_e.
+4. The new message has magnitude max(m - OFFSET, 0), with m = min2 for edge k1
+   and m = min1 for the others, and it is negative when S xor s_e is 1. A zero
+   magnitude is zero.
+5. P_e = sat10(Q_e + R_e(new)).
+
+sat10 saturates to [-511, 511]. OFFSET is the job's latched offset. The hard
+decision of a position is 1 when P < 0.
+
+Layer order. The order of the rows in an iteration comes from the generated
+table ``rtl/gen/sx_layer_order.json`` (the same content as the decoder's ROM).
+For the active rows 0 to n - 1 the table gives order_n. For an active set with
+gaps, n is the highest active row plus one, and the decoder walks order_n and
+skips the inactive rows. Because a row reads a column only after every
+earlier write to that column, the decoded values depend on the layer order
+alone.
+
+Syndrome. While a row is read its parity is checked on the hard decisions it
+reads, and the lanes report a hard decision that changes when the row writes.
+The syndrome of an iteration is zero when every active row read a zero parity
+on every check lane below Zc and no hard decision changed in that iteration.
+Inactive rows are not checked.
+
+Termination. After an iteration with a zero syndrome, the code block's CRC is
+checked on the hard decisions: CRC24B over the K' bits of the code block when
+C > 1, or the transport-block CRC over the A + L bits when C = 1. A passing CRC
+ends the code block. A failing CRC continues with the next iteration. After
+the last allowed iteration, if the syndrome of that iteration is not zero, the
+active rows are read once more with no update and the syndrome is taken from
+that pass. If it is zero, the CRC is checked. A code block is reported as
+passing only when its syndrome was zero and its CRC passed. The iteration
+count reported is the number of iterations run, not counting the read-only
+pass.
+
+Output bits. The decoded bits of code block r are its first K' - 24 hard
+decisions when C > 1 (its K' hard decisions less the CB CRC), or its first
+A + L hard decisions when C = 1. Filler positions are never output. The
+transport block is the concatenation over r, less its last L bits. TB_OK is
+set when the CRC of A + L bits over the concatenation is zero.
+
+Results
+-------
+
+Results leave in job order on ``m_res``, one packet per job, including
+rejected and cancelled jobs. A packet is a header beat, the payload beats and
+a trailer beat with ``m_res_tlast`` set. Commit and abort messages are
+single-beat packets between result packets. Words below are 32-bit words of a
+256-bit beat, word 0 in bits [31:0].
+
+.. list-table::
+   :header-rows: 1
+
+   * - Beat
+     - Word
+     - Bits
+     - Content
+   * - header
+     - 0
+     - [3:0]
+     - kind, 1 for a result
+   * - header
+     - 0
+     - [12:8]
+     - handle
+   * - header
+     - 0
+     - [23:16]
+     - epoch
+   * - header
+     - 1
+     - [15:0], [23:16]
+     - tag, slot
+   * - header
+     - 2
+     - [20:0]
+     - payload bits, A for a decoded job and 0 otherwise
+   * - payload
+     - 
+     - 
+     - transport-block bit i in bit i mod 256 of payload beat floor(i / 256),
+       unused bits of the last beat zero
+   * - trailer
+     - 0
+     - [1:0]
+     - outcome: 0 decoded, 1 rejected, 2 cancelled, 3 array failed
+   * - trailer
+     - 0
+     - [7:4]
+     - reject code
+   * - trailer
+     - 0
+     - [12:8]
+     - errors, as in the status table
+   * - trailer
+     - 0
+     - [16]
+     - TB_OK
+   * - trailer
+     - 1
+     - [7:0], [15:8], [21:16]
+     - C, failed code blocks, highest iteration count
+   * - trailer
+     - 2 to 6
+     - 
+     - CB_OK bitmap, as in the status table
+   * - trailer
+     - 7
+     - [7:0]
+     - epoch
+   * - commit
+     - 0
+     - [3:0], [23:16]
+     - kind 2, the committed epoch
+   * - abort
+     - 0
+     - [3:0], [23:16]
+     - kind 3, the newest aborted epoch
+   * - abort
+     - 1
+     - [7:0]
+     - the oldest aborted epoch
+
+The packet kind is in word 0 bits [3:0] of every header, commit and abort
+beat. Every reserved bit is zero.
+
+LLR input
+---------
+
+Each job's G LLRs arrive as one packet on ``s_llr``, in job order, LLR i in
+bits [8 (i mod 64) + 7 : 8 (i mod 64)] of beat floor(i / 64). The last beat
+carries ceil(G / 64) x 64 - G unused LLRs that are ignored. Rejected and
+cancelled jobs still consume their packet. A packet that ends early leaves its
+missing LLRs at zero and sets the short-packet flag. Beats beyond ceil(G / 64)
+are dropped up to ``tlast`` and set the long-packet flag.
+
+Epochs, commit and abort
+------------------------
+
+An epoch is a run of whole jobs. Epoch numbers count up from zero after reset
+and wrap at 256. An epoch opens with the first job that starts after the
+previous epoch closed, and closes after EPOCH_JOBS jobs, when the queue holds
+no job that could start, or on EPOCH_CLOSE. A job's epoch is the open epoch
+when it starts. At most four epochs are uncommitted, and at that limit no job
+starts.
+
+An epoch has drained when every code block of its jobs has been decoded and
+read out and every soft-buffer write of its jobs has a write response. It
+commits when a test sweep that started after it drained passes. Commit flips
+the context of every slot pending in that epoch (with the write-error rule
+above), sets the epoch's jobs to committed, raises COMMIT, and sends a commit
+message after the epoch's last result. Epochs commit in order.
+
+A failing sweep marks the failing group failed and aborts every uncommitted
+epoch. No job starts until the abort completes. Every job still queued is
+cancelled: it completes with no decode and outcome 2, and its packet is
+drained. Jobs already started run to the end, and their results go out tagged
+with their aborted epochs. When every soft-buffer write has a response and the
+array is idle, the pending halves of the aborted epochs are dropped without a
+flip, the repair map is updated, an abort message follows the last aborted
+result, ABORT and STATUS[10] are set, and a new epoch opens. Every job pushed
+before you write CTRL.ABORT_ACK is cancelled as well. Jobs pushed after it
+start in the new epoch. A MAC drops the results of aborted epochs and
+resubmits their jobs and the cancelled jobs in their original order.
+
+Test sweeps and repair
+----------------------
+
+The decoder array has 25 physical groups of 16 lanes. 24 groups carry the 384
+logical lanes, and one is a spare. Between code blocks, when no loaded code
+block waits, the test engine tests one group at a time with stored vectors and
+compares a signature of the responses. A sweep tests every group not marked
+failed and fails at its first failing group. When the decoder has been busy
+for SWEEP_FORCE cycles since the last group test, the next code-block boundary
+is given to the test engine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Failed groups
+     - Mode
+   * - none or one
+     - full width, the 24 logical groups on the healthy groups in order
+   * - two or more, with one of the halves (groups 0 to 12, or 12 to 24)
+       holding at most one
+     - half width on the 12 healthy groups of that half, each circulant in two
+       passes when Zc > 192
+   * - otherwise
+     - failed. Every queued job completes with outcome 3, ARRAY_FAILED is set
+       and no job starts until reset.
+
+Repair takes effect only while the array is idle. Results at full width and at
+half width are bit-identical, so the test engine and the repair map are
+visible only through the registers, the commit and abort messages and the
+decoding time.
+
+Lookaside variant
+-----------------
+
+The lookaside variant is not built yet. It replaces ``s_llr`` and ``m_res`` by
+a 512-bit AXI4 host manager (``m_host_*``, the same signals as ``m_sb``) and
+takes jobs from a descriptor ring in host memory instead of JOB_DESC and
+JOB_PUSH. Its ring formats will be specified with its RTL.

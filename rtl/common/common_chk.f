@@ -1,0 +1,1 @@
+rtl/common/sx_fifo_chk.sv

@@ -1,0 +1,53 @@
+// Decoder access to the LLR store
+
+interface sx_bank_if
+  import sx_pkg::*;
+();
+  // Loaded bank offered to the decoder
+  logic                          loaded_valid;
+  logic                          loaded_ready;
+  decode_cb_t                    loaded_cb;
+
+  // Column read, data BANK_LAT cycles later; a write to the same address in
+  // the read cycle is forwarded to the read data
+  logic                          rd_en;
+  logic [BANK_ADDR_W-1:0]        rd_addr;
+  logic [LANES-1:0][POST_W-1:0]  rd_data;
+
+  // Column write
+  logic                          wr_en;
+  logic [BANK_ADDR_W-1:0]        wr_addr;
+  logic [LANES-1:0][POST_W-1:0]  wr_data;
+
+  // Decoding finished, bank passes to the readout
+  logic                          finish_valid;
+  logic                          finish_ready;
+
+  modport store(
+      output loaded_valid,
+      input loaded_ready,
+      output loaded_cb,
+      input rd_en,
+      input rd_addr,
+      output rd_data,
+      input wr_en,
+      input wr_addr,
+      input wr_data,
+      input finish_valid,
+      output finish_ready
+  );
+
+  modport sequencer(
+      input loaded_valid,
+      output loaded_ready,
+      input loaded_cb,
+      output rd_en,
+      output rd_addr,
+      output finish_valid,
+      input finish_ready
+  );
+
+  modport datapath_in(input rd_data);
+
+  modport datapath_out(output wr_en, output wr_addr, output wr_data);
+endinterface

@@ -1,0 +1,48 @@
+// Epoch control between the online test unit and the front end
+
+interface sx_epoch_if
+  import sx_pkg::*;
+();
+  // Front end to epoch manager
+  logic        job_started;
+  logic        queue_empty;
+  logic        close_request;
+  logic        abort_ack;
+
+  // Epoch manager to front end
+  logic        start_allowed;
+  epoch_t      epoch;
+  logic        commit_valid;
+  epoch_t      commit_epoch;
+  logic        abort_valid;
+  logic        cancel_active;
+  array_mode_e mode;
+
+  modport front(
+      output job_started,
+      output queue_empty,
+      output close_request,
+      output abort_ack,
+      input start_allowed,
+      input epoch,
+      input commit_valid,
+      input commit_epoch,
+      input abort_valid,
+      input cancel_active,
+      input mode
+  );
+
+  modport manager(
+      input job_started,
+      input queue_empty,
+      input close_request,
+      input abort_ack,
+      output start_allowed,
+      output epoch,
+      output commit_valid,
+      output commit_epoch,
+      output abort_valid,
+      output cancel_active,
+      output mode
+  );
+endinterface

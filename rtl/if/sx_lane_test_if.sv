@@ -1,0 +1,47 @@
+// Stored-vector group test access to the shift network and array
+
+interface sx_lane_test_if
+  import sx_pkg::*;
+();
+  // Test drive, overriding the repair map for the group under test. Vectors
+  // enter at the input of one shift stage (stage 0 is the network input) so
+  // that no other group's columns lie in the tested path.
+  logic                                active;
+  logic [GROUP_W-1:0]                  group;
+  logic                                valid;
+  logic [1:0]                          stage;
+  logic [SHIFT_W-1:0]                  rotate;
+  logic [GROUP_LANES-1:0][POST_W-1:0]  data;
+  logic [1:0]                          np_op;
+
+  // Response of the group under test
+  logic                                resp_valid;
+  logic [GROUP_LANES-1:0][POST_W-1:0]  resp_data;
+  logic [GROUP_LANES-1:0]              resp_flags;
+
+  modport tester(
+      output active,
+      output group,
+      output valid,
+      output stage,
+      output rotate,
+      output data,
+      output np_op,
+      input resp_valid,
+      input resp_data,
+      input resp_flags
+  );
+
+  modport dut(
+      input active,
+      input group,
+      input valid,
+      input stage,
+      input rotate,
+      input data,
+      input np_op,
+      output resp_valid,
+      output resp_data,
+      output resp_flags
+  );
+endinterface

@@ -1,0 +1,13 @@
+// Hard-decision readout of the decoding bank
+
+interface sx_readout_if
+  import sx_pkg::*;
+();
+  logic                   rd_en;
+  logic [BANK_ADDR_W-1:0] rd_addr;
+  logic [LANES-1:0]       rd_hard;
+
+  modport reader(output rd_en, output rd_addr, input rd_hard);
+
+  modport store(input rd_en, input rd_addr, output rd_hard);
+endinterface

@@ -1,0 +1,40 @@
+// Status events into the front end's job table
+
+interface sx_status_if
+  import sx_pkg::*;
+();
+  typedef enum logic [1:0] {
+    EVENT_CB_RESULT  = 2'd0,
+    EVENT_JOB_ERRORS = 2'd1,
+    EVENT_JOB_DONE   = 2'd2
+  } event_e;
+
+  // One event per cycle at most; the front end accepts every event
+  logic              valid;
+  event_e            kind;
+  handle_t           handle;
+  cb_t               r;
+  logic              cb_ok;
+  logic [ITER_W-1:0] iterations;
+  job_errors_t       errors;
+
+  modport reporter(
+      output valid,
+      output kind,
+      output handle,
+      output r,
+      output cb_ok,
+      output iterations,
+      output errors
+  );
+
+  modport collector(
+      input valid,
+      input kind,
+      input handle,
+      input r,
+      input cb_ok,
+      input iterations,
+      input errors
+  );
+endinterface

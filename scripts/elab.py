@@ -1,0 +1,74 @@
+#!/usr/bin/env python3
+"""Read each top with Yosys and check for latches, loops and bad nets."""
+
+import argparse
+import os
+import pathlib
+import re
+import subprocess
+import sys
+
+SCRIPT = """
+read_slang -f {filelist} --top {top}
+hierarchy -top {top}
+proc
+flatten
+opt_clean
+tee -o {build}/{top}_check.txt check
+select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$sr
+stat
+"""
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--filelist", required=True)
+    parser.add_argument("--tops", required=True)
+    parser.add_argument("--build", required=True)
+    args = parser.parse_args()
+
+    build = pathlib.Path(args.build)
+    build.mkdir(parents=True, exist_ok=True)
+    tops = args.tops.split()
+    if not tops:
+        print("elab: no tops given")
+        return 1
+    env = dict(os.environ, TMPDIR="/tmp", TERM=os.environ.get("TERM", "xterm"))
+
+    failures = 0
+    for top in tops:
+        print(f"elab: {top}", flush=True)
+        script = build / f"{top}.ys"
+        script.write_text(SCRIPT.format(filelist=args.filelist, top=top, build=build))
+        log = build / f"{top}.log"
+        result = subprocess.run(["yosys", "-q", "-l", str(log), "-s", str(script)],
+                                capture_output=True, text=True, env=env)
+        text = log.read_text() if log.exists() else ""
+        check = build / f"{top}_check.txt"
+        check_text = check.read_text() if check.exists() else ""
+        found = re.search(r"Found and reported (\d+) problems", check_text)
+        problems = [l for l in check_text.splitlines() if "Warning" in l]
+        if found is None:
+            problems.append("no problem count in the check report")
+        elif int(found.group(1)) != 0:
+            problems.append(found.group(0))
+        if result.returncode != 0:
+            print(result.stdout[-3000:] + result.stderr[-3000:] + text[-3000:])
+            print(f"elab: {top} FAILED (yosys exit {result.returncode})")
+            failures += 1
+        elif not check.exists():
+            print(f"elab: {top} FAILED (no check report)")
+            failures += 1
+        elif problems:
+            print("\n".join(problems[:50]))
+            print(f"elab: {top} FAILED (check found problems)")
+            failures += 1
+        else:
+            print(f"elab: {top} clean")
+
+    print(f"elab: {len(tops)} tops, {failures} failures")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

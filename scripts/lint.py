@@ -1,0 +1,58 @@
+#!/usr/bin/env python3
+"""Run Verilator -Wall and slang on each shipped top and unit top."""
+
+import argparse
+import pathlib
+import subprocess
+import sys
+
+
+def run(name, command, log):
+    print(f"lint: {name}", flush=True)
+    result = subprocess.run(command, capture_output=True, text=True)
+    log.write_text(result.stdout + result.stderr)
+    if result.returncode != 0:
+        print(result.stdout[-4000:] + result.stderr[-4000:])
+        print(f"lint: {name} FAILED (log {log})")
+        return False
+    return True
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--filelist", required=True)
+    parser.add_argument("--tops", required=True)
+    parser.add_argument("--waivers", required=True)
+    parser.add_argument("--build", required=True)
+    args = parser.parse_args()
+
+    build = pathlib.Path(args.build)
+    build.mkdir(parents=True, exist_ok=True)
+    tops = args.tops.split()
+    if not tops:
+        print("lint: no tops given")
+        return 1
+
+    failures = 0
+    for top in tops:
+        verilator = [
+            "verilator", "--lint-only", "-Wall", "--timing", args.waivers,
+            "-f", args.filelist, "--top-module", top,
+        ]
+        slang = [
+            "slang", "-f", args.filelist, "--top", top, "-Weverything",
+            "-Wno-unused-but-set-net", "-Wno-unused-net", "-Wno-unused-param",
+            "-Wno-unused-port", "-Wno-unused-def", "-Wno-unused-import",
+            "-Wno-implicit-port-type-mismatch", "--error-limit=50",
+        ]
+        if not run(f"verilator {top}", verilator, build / f"verilator_{top}.log"):
+            failures += 1
+        if not run(f"slang {top}", slang, build / f"slang_{top}.log"):
+            failures += 1
+
+    print(f"lint: {len(tops)} tops, {failures} failures")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
