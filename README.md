@@ -44,12 +44,12 @@ Working and tested:
 
 ```
 make setup   # pinned Python packages (requirements.txt)
-make lint test elab
+make lint elab test
 ```
 
 `make test` ends with a line `N passed, N failed`. Test cases listed in
 `dv/known_issues.txt` are reported but do not fail the run. CI runs
-`.ci/run`, which installs what it needs and calls `make lint test elab`.
+`.ci/run`, which installs what it needs and calls `make lint elab test`.
 
 ## Known issues
 
