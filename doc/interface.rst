@@ -549,6 +549,10 @@ single-beat packets between result packets. Words below are 32-bit words of a
      - [16]
      - TB_OK
    * - trailer
+     - 0
+     - [17], [18]
+     - lookaside only: result truncated, result write error
+   * - trailer
      - 1
      - [7:0], [15:8], [21:16]
      - C, failed code blocks, highest iteration count
@@ -649,7 +653,53 @@ decoding time.
 Lookaside variant
 -----------------
 
-The lookaside variant is not built yet. It replaces ``s_llr`` and ``m_res`` by
-a 512-bit AXI4 host manager (``m_host_*``, the same signals as ``m_sb``) and
+The lookaside variant has the same core, APB registers, interrupt and soft
+buffer port as the inline variant. It replaces ``s_llr`` and ``m_res`` by a
+512-bit AXI4 host manager (``m_host_*``, the same signals as ``m_sb``), and
 takes jobs from a descriptor ring in host memory instead of JOB_DESC and
-JOB_PUSH. Its ring formats will be specified with its RTL.
+JOB_PUSH, which complete with PSLVERR in this variant. The ring registers at
+0x060 to 0x084 are unmapped in the inline variant.
+
+You place descriptors in the ring and advance RING_HEAD. The block reads every
+descriptor between RING_TAIL and RING_HEAD in order, one 64-byte descriptor
+per entry, while a handle is free, and advances RING_TAIL as it queues each
+job. Indices count modulo twice the ring size, so a full ring is told apart
+from an empty one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Content
+   * - 0 to 15
+     - JOB_DESC0 to JOB_DESC3, as in the job descriptor
+   * - 16 to 23
+     - LLR source address, 64-byte aligned, the packet of ceil(G / 64) beats
+       laid out as the inline stream's beats
+   * - 24 to 31
+     - result buffer address, 32-byte aligned
+   * - 32 to 35
+     - result buffer size in bytes
+   * - 36 to 63
+     - reserved, zero
+
+The result packet of a job (header, payload and trailer beats as on the
+inline stream) is written to its result buffer, 32 bytes per beat, and is cut
+at the buffer size with the truncation flag (trailer word 0 bit 17) set. Once
+every write of the packet has its response, a 32-byte completion entry is
+written to the completion ring at CPL_HEAD and CPL_HEAD advances. A completion
+entry is the packet's trailer beat for a result, or the commit or abort beat
+of a message, so the kind field of word 0 tells them apart. The block writes
+no completion while the completion ring is full (CPL_HEAD - CPL_TAIL equal to
+its size). Descriptor, LLR, result and completion traffic share the host
+manager with ID 0 for reads and writes, 16-beat bursts at most, never across
+a 4 KiB boundary.
+
+Host errors are handled as follows. An error response on a descriptor read
+stops the ring, sets IRQ_STATUS bit 6 (DESC_ERROR) and leaves RING_TAIL at
+that descriptor until reset. An error on an LLR read makes the LLRs of that
+burst zero and sets the short-packet flag of the job. An error on a result or
+completion write sets the result-write flag (trailer word 0 bit 18) of the
+completion entry.
+
+The lookaside variant is not built yet.

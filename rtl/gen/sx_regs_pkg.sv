@@ -24,6 +24,16 @@ package sx_regs_pkg;
   localparam logic [11:0] ADDR_SWEEP_CYCLES = 12'h050;
   localparam logic [11:0] ADDR_DECODE_CYCLES = 12'h054;
   localparam logic [11:0] ADDR_JOB_STATUS = 12'h400;
+  localparam logic [11:0] ADDR_RING_BASE_LO = 12'h060;
+  localparam logic [11:0] ADDR_RING_BASE_HI = 12'h064;
+  localparam logic [11:0] ADDR_RING_SIZE = 12'h068;
+  localparam logic [11:0] ADDR_RING_HEAD = 12'h06C;
+  localparam logic [11:0] ADDR_RING_TAIL = 12'h070;
+  localparam logic [11:0] ADDR_CPL_BASE_LO = 12'h074;
+  localparam logic [11:0] ADDR_CPL_BASE_HI = 12'h078;
+  localparam logic [11:0] ADDR_CPL_SIZE = 12'h07C;
+  localparam logic [11:0] ADDR_CPL_HEAD = 12'h080;
+  localparam logic [11:0] ADDR_CPL_TAIL = 12'h084;
 
   localparam logic [31:0] RESET_ID = 32'h53580100;
   localparam logic [31:0] RESET_CTRL = 32'h00000000;
@@ -47,5 +57,15 @@ package sx_regs_pkg;
   localparam logic [31:0] RESET_SWEEP_CYCLES = 32'h00000000;
   localparam logic [31:0] RESET_DECODE_CYCLES = 32'h00000000;
   localparam logic [31:0] RESET_JOB_STATUS = 32'h00000000;
+  localparam logic [31:0] RESET_RING_BASE_LO = 32'h00000000;
+  localparam logic [31:0] RESET_RING_BASE_HI = 32'h00000000;
+  localparam logic [31:0] RESET_RING_SIZE = 32'h00000000;
+  localparam logic [31:0] RESET_RING_HEAD = 32'h00000000;
+  localparam logic [31:0] RESET_RING_TAIL = 32'h00000000;
+  localparam logic [31:0] RESET_CPL_BASE_LO = 32'h00000000;
+  localparam logic [31:0] RESET_CPL_BASE_HI = 32'h00000000;
+  localparam logic [31:0] RESET_CPL_SIZE = 32'h00000000;
+  localparam logic [31:0] RESET_CPL_HEAD = 32'h00000000;
+  localparam logic [31:0] RESET_CPL_TAIL = 32'h00000000;
 
 endpackage
