@@ -20,6 +20,7 @@ rtl/if/sx_repair_if.sv
 rtl/if/sx_lane_test_if.sv
 rtl/if/sx_cfg_if.sv
 rtl/if/sx_lanes_if.sv
+rtl/if/sx_sweep_if.sv
 rtl/common/sx_ram_1r1w.sv
 rtl/common/sx_ram_1rw.sv
 rtl/common/sx_fifo.sv
