@@ -41,7 +41,8 @@ def main():
         ]
         slang = [
             "slang", "-f", args.filelist, "--top", top, "-Weverything",
-            "-Wno-unused-but-set-net", "-Wno-unused-net", "-Wno-unused-param",
+            "-Wno-unused-but-set-net", "-Wno-unused-net", "-Wno-unused-parameter",
+            "-Wno-unused-package-parameter", "-Wno-unused-package-typedef",
             "-Wno-unused-port", "-Wno-unused-def", "-Wno-unused-import",
             "-Wno-implicit-port-type-mismatch", "--error-limit=50",
         ]

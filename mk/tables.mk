@@ -1,0 +1,108 @@
+# Constant tables, layer schedule and ROM readback
+
+BUILD ?= build
+PYTHON ?= python3
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+
+TEST_TARGETS += test-rom
+LINT_TOPS    += sx_bg_rom sx_layer_rom
+
+TABLES_BUILD := $(BUILD)/tables
+TABLES_GENERATED := sx_bg_tables_pkg.sv sx_lift_pkg.sv sx_crc_pkg.sv \
+	sx_layer_order_pkg.sv sx_layer_order.json
+TABLES_LAYER_FILES := sx_layer_order_pkg.sv sx_layer_order.json
+TABLES_SV := rtl/pkg/sx_pkg.sv rtl/gen/sx_bg_tables_pkg.sv rtl/gen/sx_lift_pkg.sv \
+	rtl/gen/sx_crc_pkg.sv rtl/gen/sx_layer_order_pkg.sv \
+	rtl/seq/sx_bg_rom.sv rtl/seq/sx_layer_rom.sv
+TABLES_CHK := rtl/seq/sx_bg_rom_chk.sv rtl/seq/sx_layer_rom_chk.sv
+# Under the top Makefile the test also leaves its PASS and FAIL lines in RESULTS
+ifdef RESULTS
+TABLES_RESULTS := --results $(RESULTS)/test-rom.txt
+TABLES_BUILD_FAIL := mkdir -p $(RESULTS) && echo "FAIL rom_build" > $(RESULTS)/test-rom.txt;
+endif
+TABLES_SLANG_FLAGS := -Weverything -Wno-unused-but-set-net -Wno-unused-net -Wno-unused-parameter \
+	-Wno-unused-port -Wno-unused-def -Wno-unused-import -Wno-implicit-port-type-mismatch \
+	-Wno-unused-package-parameter -Wno-unused-package-typedef
+
+TABLES_SIM_FLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
+	-Wno-fatal -j 0 --build-jobs 0
+
+.PHONY: tables test-rom schedule lint-tables
+
+# Regenerate every table and compare with the committed copies
+tables:
+	@mkdir -p $(TABLES_BUILD)/gen
+	@echo "tables: regenerating the tables from py3gpp"
+	@$(PYTHON) scripts/gen_tables.py --gen $(TABLES_BUILD)/gen \
+		--report $(TABLES_BUILD)/gen/schedule_report.txt
+	@status=0; \
+	for name in $(TABLES_GENERATED); do \
+		if cmp -s rtl/gen/$$name $(TABLES_BUILD)/gen/$$name; then \
+			echo "tables: rtl/gen/$$name matches"; \
+		else \
+			echo "tables: rtl/gen/$$name differs from the generator output"; status=1; \
+		fi; \
+	done; \
+	exit $$status
+
+# Read every ROM entry in simulation and compare with py3gpp
+test-rom:
+	@mkdir -p $(TABLES_BUILD)/rom
+	@echo "test-rom: building the ROM readback testbench"
+	@$(VERILATOR) $(TABLES_SIM_FLAGS) -Mdir $(TABLES_BUILD)/rom/obj -o sim \
+		$(TABLES_SV) $(TABLES_CHK) dv/unit/rom/sx_rom_tb.sv --top-module sx_rom_tb \
+		> $(TABLES_BUILD)/rom/build.log 2>&1 \
+		|| ($(TABLES_BUILD_FAIL) tail -30 $(TABLES_BUILD)/rom/build.log; \
+			echo "0 passed, 1 failed"; exit 1)
+	@rm -f $(TABLES_BUILD)/rom/readback.txt
+	@echo "test-rom: reading every entry"
+	@$(TABLES_BUILD)/rom/obj/sim +verilator+rand+reset+2 +verilator+seed+7 \
+		+out=$(TABLES_BUILD)/rom/readback.txt > $(TABLES_BUILD)/rom/run.log 2>&1; \
+		status=$$?; cat $(TABLES_BUILD)/rom/run.log; \
+		if [ $$status -ne 0 ]; then echo "test-rom: readback run exited with $$status"; fi
+	@echo "test-rom: driving an out-of-range edge read"
+	@$(TABLES_BUILD)/rom/obj/sim +verilator+rand+reset+2 +verilator+seed+7 +range_fault \
+		> $(TABLES_BUILD)/rom/range_fault.log 2>&1 || true
+	@$(PYTHON) dv/unit/rom/check_rom.py $(TABLES_BUILD)/rom/readback.txt \
+		--orders rtl/gen/sx_layer_order.json --range-fault-log $(TABLES_BUILD)/rom/range_fault.log \
+		$(TABLES_RESULTS)
+
+# Search the layer orders, print the report and compare with the committed copies
+schedule:
+	@mkdir -p $(TABLES_BUILD)/schedule
+	@$(PYTHON) scripts/schedule.py --gen $(TABLES_BUILD)/schedule \
+		--report $(TABLES_BUILD)/schedule/schedule_report.txt
+	@status=0; \
+	for name in $(TABLES_LAYER_FILES); do \
+		if cmp -s rtl/gen/$$name $(TABLES_BUILD)/schedule/$$name; then \
+			echo "schedule: rtl/gen/$$name matches"; \
+		else \
+			echo "schedule: rtl/gen/$$name differs from the script output"; status=1; \
+		fi; \
+	done; \
+	if cmp -s doc/schedule_report.txt $(TABLES_BUILD)/schedule/schedule_report.txt; then \
+		echo "schedule: doc/schedule_report.txt matches"; \
+	else \
+		echo "schedule: doc/schedule_report.txt differs from the script output"; status=1; \
+	fi; \
+	exit $$status
+
+# Lint the ROM wrappers and elaborate them in Yosys
+lint-tables:
+	@mkdir -p $(TABLES_BUILD)/lint
+	@for top in sx_bg_rom sx_layer_rom; do \
+		echo "lint-tables: verilator -Wall $$top"; \
+		$(VERILATOR) --lint-only -Wall rtl/lint/waivers.vlt $(TABLES_SV) $(TABLES_CHK) \
+			--top-module $$top || exit 1; \
+	done
+	@for top in sx_bg_rom sx_layer_rom; do \
+		echo "lint-tables: slang $$top"; \
+		$(SLANG) -q $(TABLES_SLANG_FLAGS) $(TABLES_SV) $(TABLES_CHK) --top $$top || exit 1; \
+		echo "lint-tables: yosys read_slang $$top"; \
+		TMPDIR=/tmp $(YOSYS) -q -l $(TABLES_BUILD)/lint/yosys_$$top.log -p "read_slang \
+			$(TABLES_SV) --top $$top; hierarchy -top $$top; proc; flatten; opt_clean; \
+			check -assert; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr" \
+			|| exit 1; \
+	done

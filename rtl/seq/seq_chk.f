@@ -1,0 +1,2 @@
+rtl/seq/sx_bg_rom_chk.sv
+rtl/seq/sx_layer_rom_chk.sv

@@ -1,0 +1,96 @@
+// Layer order ROM
+
+module sx_layer_rom
+  import sx_pkg::*;
+  import sx_layer_order_pkg::LAYER_ADDR_W;
+  import sx_layer_order_pkg::EDGE_ADDR_W;
+(
+    input  logic                    clk,
+    // Order port: first layer entry for a graph and active-row count
+    input  logic                    order_en,
+    input  bg_e                     order_bg,
+    input  row_t                    order_rows,
+    output logic [LAYER_ADDR_W-1:0] order_base,
+    // Layer port
+    input  logic                    layer_en,
+    input  logic [LAYER_ADDR_W-1:0] layer_addr,
+    output row_t                    layer_row,
+    output logic [ EDGE_ADDR_W-1:0] layer_edge_base,
+    // Read order port
+    input  logic                    read_order_en,
+    input  logic [ EDGE_ADDR_W-1:0] read_order_addr,
+    output logic [       DEG_W-1:0] read_order_index,
+    // Write order port
+    input  logic                    write_order_en,
+    input  logic [ EDGE_ADDR_W-1:0] write_order_addr,
+    output logic [       DEG_W-1:0] write_order_index
+);
+
+  import sx_layer_order_pkg::*;
+
+  logic [LAYER_ADDR_W-1:0] order_base_d;
+  row_t                    layer_row_d;
+  logic [ EDGE_ADDR_W-1:0] layer_edge_base_d;
+  logic [       DEG_W-1:0] read_order_index_d;
+  logic [       DEG_W-1:0] write_order_index_d;
+
+  // Look up the order
+  always_comb begin
+    order_base_d = '0;
+    if (int'(order_rows) <= ROWS_MAX) begin
+      order_base_d = ORDER_BASE[order_bg][order_rows];
+    end
+  end
+
+  // Look up the layer
+  always_comb begin
+    layer_row_d       = '0;
+    layer_edge_base_d = '0;
+    if (int'(layer_addr) < LAYER_ENTRIES) begin
+      layer_row_d       = LAYER_ROW[layer_addr];
+      layer_edge_base_d = LAYER_EDGE_BASE[layer_addr];
+    end
+  end
+
+  // Look up the edge offsets
+  always_comb begin
+    read_order_index_d = '0;
+    if (int'(read_order_addr) < EDGE_ENTRIES) begin
+      read_order_index_d = READ_INDEX[read_order_addr];
+    end
+  end
+
+  always_comb begin
+    write_order_index_d = '0;
+    if (int'(write_order_addr) < EDGE_ENTRIES) begin
+      write_order_index_d = WRITE_INDEX[write_order_addr];
+    end
+  end
+
+  // Register the outputs
+  always_ff @(posedge clk) begin
+    if (order_en) begin
+      order_base <= order_base_d;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (layer_en) begin
+      layer_row       <= layer_row_d;
+      layer_edge_base <= layer_edge_base_d;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_order_en) begin
+      read_order_index <= read_order_index_d;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_order_en) begin
+      write_order_index <= write_order_index_d;
+    end
+  end
+
+endmodule
