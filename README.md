@@ -38,7 +38,26 @@ Working and tested:
   their mapping to the ASAP7 register-file and RAM macros;
 - the synchronous FIFO (`make test`, case `test-common/fifo_random`);
 - the register map source, the C header and the SystemVerilog register
-  constants, kept current by `make lint`.
+  constants, kept current by `make lint`;
+- the base-graph, lifting-size, CRC and layer-order tables, generated from
+  py3gpp by `scripts/gen_tables.py` and `scripts/schedule.py`, and their ROM
+  wrappers, read back entry by entry and compared with py3gpp (`make test`,
+  target `test-rom`).
+
+## Results
+
+Iteration time predicted by the layer scheduling model (`make schedule`,
+report in `doc/schedule_report.txt`). The model counts one circulant a cycle,
+6 cycles from a layer's last read to its first write and strict hazard stalls.
+It does not depend on Zc, so it holds for Zc of 384, 208 and 36. These are
+model figures, not yet measured on RTL.
+
+| Rate | BG1 cycles / target | BG2 cycles / target |
+|---|---|---|
+| 1/3 | 344 / 363.6 | 144 / 149.1 |
+| 1/2 | 227 / 247.0 | 90 / 100.7 |
+| 2/3 | 158 / 174.4 | 59 / 73.2 |
+| 0.9 | 83 / 102.9 | 40 / 55.6 |
 
 ## Running
 
@@ -59,7 +78,16 @@ make lint elab test
   lookaside tops, and the top-level testbench.
 - The lookaside variant's descriptor ring and completion formats are not
   specified yet.
-- No target of the requirements has been measured yet (iteration time, intake
+- Active-row sets with gaps (rv 2 and rv 3 retransmissions) miss the
+  iteration-time target in the scheduling model on many sets, because they
+  walk the order of the gapless set and skip rows (`make schedule`: BG1 rows
+  0-6 and 36-45 take 173 cycles against 172.2, BG2 rows 0-5 and 25-41 take 156
+  against 138.1).
+- The scheduling model does not hold the next iteration's writes for the
+  syndrome decision, and the time available for it is as short as one cycle
+  on BG1 with four active rows, so RTL stalls there are not yet counted.
+- The layer-order ROM is large (about 148 kbit, about 24,000 generic cells).
+- No target of the requirements has been measured on RTL yet (iteration time, intake
   rate, fixed-point loss, test quality, clock).
 
 ## Packages
