@@ -97,10 +97,11 @@ asserted with stable payload until the handshake completes.
 Reset
 -----
 
-While ``rst_n`` is low, every ready and valid output (``s_llr_tready``,
+In every cycle that follows a rising edge of ``clk`` at which ``rst_n`` was
+low, every ready and valid output (``s_llr_tready``,
 ``m_res_tvalid``, ``m_sb_awvalid``, ``m_sb_wvalid``, ``m_sb_arvalid``,
 ``m_sb_bready``, ``m_sb_rready``) and ``apb_pready`` are low, and ``irq`` is
-low, so no port accepts or offers a transfer. Reset must be held for at least
+low, so no port accepts or offers a transfer. Handles restart at 0. Reset must be held for at least
 four cycles.
 
 Reset returns every register to its reset value, empties the job queue and the
@@ -206,7 +207,8 @@ the job is pushed.
 Job queue and status table
 --------------------------
 
-A push takes the next of 32 handles in order (0, 1, ..., 31, 0, ...). A handle
+Jobs leave the queue, to start or to complete without decoding, only while
+CTRL.ENABLE is set. A push takes the next of 32 handles in order (0, 1, ..., 31, 0, ...). A handle
 stays in use from its push until its job reaches a final state (committed,
 aborted, cancelled or rejected). A push while all 32 handles are in use fails
 with PSLVERR and changes nothing. Jobs reach their final states in handle
@@ -305,7 +307,11 @@ carries the reject code with no payload. The first matching row applies.
        differ from the job's
 
 Codes 1 to 6 and 8 to 11 are decided from the descriptor. Code 7 is decided
-when the job starts, because it depends on the HARQ context at that moment.
+when the job would start, because it depends on the HARQ context at that
+moment. A rejected job does not start and belongs to no epoch. Its result is
+final when it is sent (status REJECTED), commit and abort messages never apply
+to it, and its epoch fields carry the open epoch number for information
+only.
 
 Transport-block arithmetic
 --------------------------
@@ -423,7 +429,10 @@ slots is free.
 Soft-buffer errors stay with their job and never abort an epoch. An SLVERR or
 DECERR on a read makes every stored value of that burst zero (an erasure),
 sets the read-error flag of the job, and the slot flips at commit as usual. An
-error response on a write sets the write-error flag. At commit, a slot whose
+error response on a write sets the write-error flag. The status table
+collects every error of a job. The result trailer carries the errors seen
+before it was sent, so a write response that arrives after the trailer is
+reported in the status table only. At commit, a slot whose
 pending half saw a write error does not flip. If a new-data job wrote into
 that pending half, the slot is emptied instead (no committed half, no
 coverage), so that a later retransmission does not combine with an older
@@ -609,12 +618,13 @@ message after the epoch's last result. Epochs commit in order.
 
 A failing sweep marks the failing group failed and aborts every uncommitted
 epoch. No job starts until the abort completes. Every job still queued is
-cancelled: it completes with no decode and outcome 2, and its packet is
-drained. Jobs already started run to the end, and their results go out tagged
+cancelled: it completes with no decode and outcome 2, its packet is drained,
+and its result is sent after the abort message. Jobs already started run to the end, and their results go out tagged
 with their aborted epochs. When every soft-buffer write has a response and the
 array is idle, the pending halves of the aborted epochs are dropped without a
 flip, the repair map is updated, an abort message follows the last aborted
-result, ABORT and STATUS[10] are set, and a new epoch opens. Every job pushed
+result, ABORT and STATUS[10] are set, and a new epoch opens. STATUS[10] clears
+when you write CTRL.ABORT_ACK. Every job pushed
 before you write CTRL.ABORT_ACK is cancelled as well. Jobs pushed after it
 start in the new epoch. A MAC drops the results of aborted epochs and
 resubmits their jobs and the cancelled jobs in their original order.
@@ -628,7 +638,9 @@ block waits, the test engine tests one group at a time with stored vectors and
 compares a signature of the responses. A sweep tests every group not marked
 failed and fails at its first failing group. When the decoder has been busy
 for SWEEP_FORCE cycles since the last group test, the next code-block boundary
-is given to the test engine.
+is given to the test engine. A sweep also starts whenever an epoch has
+drained and no sweep is running, so the last epoch of a burst of jobs commits
+without further jobs, and it runs at once when the decoder is idle.
 
 .. list-table::
    :header-rows: 1
