@@ -1,0 +1,422 @@
+Top-level testbench
+===================
+
+The top-level testbench drives ``sx_ldpc_inline`` through its flat ports only,
+the way a MAC, a host and a DDR controller would. It is module-based
+SystemVerilog with tasks: every port group has a bus-functional model, a MAC
+model pushes jobs and checks results, and a checker bound to the top watches
+every handshake. The stimulus and the expected results come from the case
+files that the reference model writes, so the testbench itself knows nothing of
+LDPC decoding.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - File
+     - Role
+   * - ``sx_tb_top``
+     - ``dv/tb/sx_tb_top.sv``
+     - Clock, reset, the models, the watchdog, the reset test passes, the
+       measurements and the closing ``PASS`` or ``FAIL`` line
+   * - ``sx_mac_model``
+     - ``dv/tb/sx_mac_model.sv``
+     - Loads a case, writes the configuration, pushes jobs, streams their LLR
+       packets, holds results until their epoch commits and compares them
+   * - ``sx_apb_bfm``
+     - ``dv/tb/sx_apb_bfm.sv``
+     - APB requester with ``read`` and ``write`` tasks that return PSLVERR
+   * - ``sx_axis_src_bfm``
+     - ``dv/tb/sx_axis_src_bfm.sv``
+     - Stream source (512-bit LLR beats) with random valid gaps
+   * - ``sx_axis_sink_bfm``
+     - ``dv/tb/sx_axis_sink_bfm.sv``
+     - Stream sink (256-bit result beats) with random backpressure
+   * - ``sx_axi_mem_bfm``
+     - ``dv/tb/sx_axi_mem_bfm.sv``
+     - AXI4 subordinate memory for the soft buffer
+   * - ``sx_port_chk``
+     - ``dv/tb/sx_port_chk.sv``
+     - Concurrent assertions on every port, bound to the top by
+       ``dv/tb/sx_port_chk_bind.sv``
+   * - ``sx_tb_pkg``
+     - ``dv/tb/sx_tb_pkg.sv``
+     - Register offsets, field positions, the error log and the seeded
+       generators
+
+The MAC model contains the APB, source and sink models. The memory model sits
+beside it in ``sx_tb_top``. The models enter and leave reset one cycle ahead of
+the block (the top delays ``rst_n`` by a register), so that nothing is offered
+while the block is in reset and every port can be driven in the block's first
+cycle out of reset.
+
+Running the tests
+-----------------
+
+Two make targets run the testbench.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it runs
+     - Result file
+   * - ``make test-bfm``
+     - The model self-tests (``sx_bfm_tb``) and ``sx_tb_top`` on a
+       behavioural stand-in of the top. It is part of ``make test``.
+     - ``$(BUILD)/results/test-bfm.txt``
+   * - ``make test-top``
+     - ``sx_tb_top`` on the RTL (``rtl/sx_ldpc_inline.f`` and every
+       ``rtl/*/*_chk.f``) over the suites of ``dv/tb/top_tests.txt``
+     - ``$(BUILD)/results/test-top.txt``
+
+``make test-top`` calls ``dv/model/gen_cases.py --out DIR --suite NAME`` once
+for every suite named in ``dv/tb/top_tests.txt``, which writes one folder per
+case under ``DIR/NAME``, and then runs each case with the plusargs of its line,
+four runs at a time (``TB_JOBS``). Because the build takes every
+``rtl/*/*_chk.f``, every unit with a checker list must be in
+``rtl/sx_ldpc_inline.f``.
+``dv/tb/run_cases.py`` turns every run into one ``PASS`` or ``FAIL`` line. A run
+that prints no closing line, exits with an error after ``PASS``, or passes its
+wall-clock limit (900 s) fails. Every ``TARGET`` line of a measurement run
+becomes a further ``PASS`` or ``FAIL`` line named ``target-intake/...`` or
+``target-iteration/...``.
+
+To run one case by hand, build with ``make test-top`` and call the binary:
+
+.. code-block:: sh
+
+   build/tb/top/obj/sim +case=build/tb/top/cases/smoke/CASE +seed=1 \
+       +backpressure=20 +latency=200 +verilator+rand+reset+2
+
+.. list-table:: Plusargs of ``sx_tb_top``
+   :header-rows: 1
+
+   * - Plusarg
+     - Default
+     - Meaning
+   * - ``+case=DIR``
+     - none
+     - Case folder. Without it the run fails.
+   * - ``+label=NAME``
+     - DIR
+     - Name printed in the closing line
+   * - ``+seed=N``
+     - 1
+     - Seed of every model's generator
+   * - ``+backpressure=P``
+     - 0
+     - Percent of cycles in which each model stalls: source gaps, sink ready
+       low, AW, W and AR ready low, B and R valid gaps
+   * - ``+latency=L``
+     - 200
+     - Read latency in cycles from the AR handshake to the first R beat. Each
+       burst adds a random 0 to L/4 cycles.
+   * - ``+write_latency=N``
+     - 16
+     - Cycles from the last W beat to the B response
+   * - ``+interleave=P``
+     - 0
+     - Percent chance of switching to another ready burst between R beats
+   * - ``+measure=1``
+     - off
+     - Measurement run (see below)
+   * - ``+reset_test=1``
+     - off
+     - Reset test passes (see below)
+   * - ``+timeout=N``
+     - 2,000,000
+     - Watchdog limit in cycles. Reaching it fails the run.
+   * - ``+sweep_kick=N``
+     - 0
+     - When non-zero, the MAC writes CTRL.SWEEP_NOW after N cycles with
+       results waiting for a commit and no job in flight
+
+Case files
+----------
+
+A case is a folder. The MAC model reads the files below and fails the run on
+any line it cannot parse. Blank lines and lines starting with ``#`` are
+skipped.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Line format
+     - Use
+   * - ``config.txt``
+     - ``<addr hex> <data hex>``
+     - Register writes, in order, before the first push. If no line writes
+       CTRL, the MAC writes CTRL.ENABLE afterwards.
+   * - ``jobs.txt``
+     - ``<desc0> <desc1> <desc2> <desc3>`` in hex
+     - One job per line. TAG (``desc3[31:16]``) is the job index.
+   * - ``llr.hex``
+     - ``<tlast> <128 hex digits>``
+     - 512-bit LLR beats, bit 511 first. Packet n (ending at ``tlast`` 1)
+       belongs to job n.
+   * - ``expected.hex``
+     - ``<tlast> <64 hex digits>``
+     - 256-bit result beats. Packet n is the result packet of job n, with the
+       epoch fields zero. Commit and abort messages are not listed.
+   * - ``faults.txt`` (optional)
+     - ``read <addr hex> slverr`` or ``write <addr hex> slverr``
+     - Every access to the 1 KiB burst at that address answers SLVERR
+   * - ``meta.txt`` (optional)
+     - free text
+     - Only ``job J circulants N`` and ``job J iterations N`` lines are read,
+       for the iteration-time target
+
+The MAC model
+-------------
+
+After reset the MAC writes the configuration and then pushes jobs in order:
+JOB_DESC0 to JOB_DESC3, then JOB_PUSH, then a read of JOB_HANDLE, which must
+name the next handle (0, 1, ... from reset). The job's LLR packet is queued on
+``s_llr`` when it is pushed, so packets follow the push order. The MAC keeps at
+most 32 jobs between push and final state and never expects a push to be
+refused. It counts a job as final when its commit, abort, cancelled, rejected
+or array-failed message arrives, which is never earlier than the block frees
+the handle.
+
+Result packets are taken in push order. A result with outcome 0 (decoded)
+waits for the commit message of its epoch. Outcomes 1 (rejected) and 3 (array
+failed) are final at once. On a commit message the MAC releases every waiting
+result of that epoch and compares it, beat by beat, with the job's expected
+packet. The epoch fields (header word 0 bits 23:16, trailer word 7 bits 7:0)
+and the handle (header word 0 bits 12:8) are masked. The handle is checked
+separately against the push, because a resubmitted job gets a new handle. The
+tag must name the job. The first difference fails the run with the job, the
+beat, and the masked expected and received values.
+
+On an abort message the MAC stops pushing, lets a push in progress finish,
+drops every waiting result (each must lie in the message's epoch range),
+expects every job still in flight to come back cancelled, checks STATUS[10]
+and writes CTRL.ABORT_ACK with ENABLE kept. It then resubmits the aborted and
+cancelled jobs in their original order, ahead of any job not yet pushed, by
+pushing the descriptor again and streaming the packet again.
+
+The run ends when every job has one released result. The closing checks then
+read STATUS (no jobs outstanding, no uncommitted epoch), the status-table entry
+of each of the last 32 pushes (state, reject code, errors, C, tag, slot,
+iteration count, CB_OK and TB_OK must agree with the trailer), and IRQ_STATUS
+(RESULT, COMMIT, ABORT, SB_ERROR and REJECT must match what was seen). The
+``irq`` line must equal the OR of the enabled status bits, and it must fall
+when IRQ_STATUS is cleared.
+
+Memory model
+------------
+
+``sx_axi_mem_bfm`` keeps the soft buffer sparsely, one 64-byte beat per entry
+of an associative array. A beat that was never written reads as a fixed
+pattern of its address, and the top fails the run if any such beat is read,
+unless the case has write faults. Write data may arrive before its address.
+Strobes are honoured, and a write to a faulted burst is answered SLVERR and not
+stored. Write data reaches the contents only when its B response is taken, so
+a read issued before the write response returns the old data, which AXI
+allows. A block that reads a slot before the responses of its earlier writes
+therefore decodes stale values and fails the comparison. Reads are answered
+in any order across IDs, picked at random among the bursts whose latency has
+passed, and with ``+interleave`` their beats may interleave. The model reports a burst that crosses 4 KiB, a burst type other
+than INCR, a size other than 64 bytes, WLAST on the wrong beat and an ARID
+reused while outstanding. Reset drops every outstanding transfer and keeps the
+contents.
+
+Port checks
+-----------
+
+``sx_port_chk`` is bound into ``sx_ldpc_inline`` and sees every port. Every
+failing property logs its name through ``sx_tb_pkg::note_error``, and the top
+stops the run on the first logged error.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Rule
+   * - ``a_reset_*``
+     - While ``rst_n`` is low, ``s_llr_tready``, ``m_res_tvalid``, AW, W and
+       AR valid, B and R ready, ``apb_pready`` and ``irq`` are low. The
+       testbench side keeps its valids, readies and PSEL low too.
+   * - ``a_s_llr_hold``, ``a_m_res_hold``, ``a_aw_hold``, ``a_w_hold``,
+       ``a_ar_hold``, ``a_b_hold``, ``a_r_hold``
+     - A valid stays high with a stable payload until ready
+   * - ``a_apb_enable_select``, ``a_apb_setup_access``, ``a_apb_stable``,
+       ``a_apb_access_end``
+     - APB phases and stable address and control within a transfer
+   * - ``a_aw_page``, ``a_ar_page``
+     - No burst crosses 4 KiB
+   * - ``a_ar_id_unique``, ``a_r_id_known``
+     - No ARID is reused while outstanding, and R beats answer outstanding
+       reads
+   * - ``a_b_after_write``, ``a_wlast``
+     - B follows a complete write, and WLAST marks exactly the last beat
+   * - ``a_aw_form``, ``a_ar_form``, ``a_w_strobe``
+     - Soft-buffer bursts are 16 beats of 64 bytes, INCR, AxCACHE 0011,
+       AxPROT 000, 1 KiB aligned, writes on ID 0 with every strobe set
+   * - ``a_apb_no_wait``
+     - PREADY is high in every access phase
+
+The last two rows are the block's own interface rules and are switched off by
+``SPEC_RULES = 0`` in the self-test. The top also fails a run if ``s_llr``
+accepts a beat, or ``m_sb`` offers a request, before any job was pushed.
+
+Reset tests
+-----------
+
+With ``+reset_test=1`` the top runs three passes, each starting in the first
+cycle after a reset. In that cycle PSEL is high for a read of ID (which must
+complete with 0x53580100), the first LLR beat is offered on ``s_llr``, and
+``m_res_tready`` and the AW, W and AR readies are high. The B and R channels
+carry nothing, because no request can be outstanding.
+
+1. Register limits. A write to ID and a read of offset 0x100 must return
+   PSLVERR, and a read of JOB_PUSH must return zero. With CTRL.ENABLE clear,
+   32 pushes of the case's first decodable job must succeed, STATUS must show
+   32 jobs and the queue full, the 33rd push must return PSLVERR and
+   JOB_HANDLE must still name handle 31. No soft-buffer or result traffic may
+   appear within 200 cycles.
+2. Reset in mid-traffic. The case runs until the first LLR beat is taken and
+   soft-buffer traffic is outstanding (or 500 cycles have passed), plus 0 to 15
+   cycles, and then ``rst_n`` is held low for 4 to 8 cycles.
+3. The whole case runs from the start and must pass.
+
+Measurements
+------------
+
+With ``+measure=1`` the MAC pushes a job only after the previous result
+arrived, the source offers a beat every cycle, the sink is always ready, the
+read latency is exactly ``+latency`` cycles, and only AW and W stall, each with
+``+backpressure`` percent. ``dv/tb/top_tests.txt`` runs the bg1 and bg2 suites
+this way at 200 cycles and 20 %.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - How it is taken
+     - Target
+   * - Intake rate
+     - G divided by the cycles from the first to the last accepted beat of
+       the job's packet, summed over the case
+     - 64 LLRs per clock
+   * - Iteration time
+     - DECODE_CYCLES read just before the push and just after the result,
+       divided by the iteration count. The count is the trailer's highest
+       iteration count when C is 1, or the ``job J iterations N`` total from
+       ``meta.txt``. A job with C above 1 and no total fails the target line.
+     - 1.1 times the ``job J circulants N`` count plus 16
+
+DECODE_CYCLES counts every busy cycle of the decoder, so the figure includes
+the overhead of each code block. It can only overstate the iteration time.
+
+Self-tests
+----------
+
+``make test-bfm`` builds two simulations. ``sx_bfm_tb`` tests the models
+against each other with the port checker watching, and ``sx_tb_top`` is built
+on ``sx_inline_standin``, a behavioural model of the top's ports that writes
+each job's LLRs to its slot in the soft buffer, reads them back and returns
+their signs. ``dv/tb/standin_cases.py`` writes its cases, with expected results
+computed in Python.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result lines
+     - What they show
+   * - ``axis_512``, ``axis_256``
+     - 25 packets pass from source to sink unchanged with 30 % gaps and
+       30 % backpressure
+   * - ``apb_registers``
+     - 242 accesses from two concurrent callers against a register model with
+       0 to 3 wait states, including PSLVERR and W1C
+   * - ``axi_mem_data``, ``axi_mem_reorder``, ``axi_mem_slverr``,
+       ``axi_mem_latency``, ``axi_mem_backpressure``
+     - Random writes (some with their data first, some with partial strobes)
+       and reads with up to 16 outstanding, checked against a reference copy.
+       Out-of-order and interleaved responses, SLVERR on every access to the
+       faulted bursts, the latency floor and stalls on every channel must all
+       be seen.
+   * - ``axi_mem_flags_page``, ``axi_mem_flags_wlast``, ``axi_mem_flags_arid``
+     - The memory model and the checker both flag a burst across 4 KiB, an
+       early WLAST and a reused ARID
+   * - ``port_chk_*``
+     - 15 deliberate violations, one per property group, each caught by name
+   * - ``standin/random``, ``standin/abort``, ``standin/reset``,
+       ``standin/measure``
+     - The whole top-level flow, including an abort with cancellation and
+       resubmission, more jobs than handles, SLVERR on reads and writes, short
+       and long packets, a rejected job and the reset test passes
+   * - ``standin/neg_data``, ``standin/neg_commit``, ``standin/neg_valid``
+     - Deliberate stand-in faults (a flipped payload bit, no commit, a valid
+       withdrawn) that must fail by the right check
+
+``make test-bfm`` wrote 39 PASS lines and no FAIL line. It took 42 s to 56 s
+over six runs on an 8-core machine that was running other builds at a load
+average of 30 to 48, almost all of it in the two Verilator builds, which
+compile each simulation as one C++ file without optimization. Its time on an
+idle machine was not measured.
+
+Readings of the specification
+-----------------------------
+
+Where ``doc/interface.rst`` leaves a point open, the testbench takes the
+reading below.
+
+- Reset: every listed output is sampled low at every rising edge at which
+  ``rst_n`` is sampled low, including the first, so the outputs must be
+  cleared without waiting for a clock edge.
+- Cancelled results follow the abort message (as in the epoch protocol model
+  ``dv/protocol/sx_epoch_msg.m``). A cancelled result without an abort message
+  fails the run.
+- Rejected and array-failed results are final when they arrive and take no
+  part in commit or abort. A job rejected at its start (HARQ_MISMATCH) has an
+  epoch, which may hold no other job, so a commit must only name an epoch that
+  some result carried.
+- The result trailer may be sent before the job's last write response, so the
+  status table's error field must hold every error of the trailer and may hold
+  more. IRQ_STATUS.SB_ERROR must be set exactly when the memory model answered
+  any access with SLVERR.
+- Handles restart at 0 after reset.
+- Read data may interleave beats of different IDs, which "any order across
+  IDs" allows.
+- ``m_sb`` stays quiet while jobs are queued with CTRL.ENABLE clear.
+- The epoch that holds the last jobs of a case commits without further
+  traffic, because the decoder is idle between code blocks. ``+sweep_kick``
+  exists for a design that needs a request, and it is off in every listed run.
+
+Tool workarounds
+----------------
+
+Verilator 5.052 behaves as follows, and the testbench is written around it.
+
+- A seed passed to ``$urandom`` does not reseed. Each model keeps its own
+  xorshift state, seeded from ``+seed`` and a constant of the model.
+- The write-back of an ``inout`` function argument bound to a module variable
+  is lost in an ``always`` block, so each model steps its state by assignment.
+- Two nonblocking assignments to one variable in the same time step from a
+  process with timing controls keep the first. The models assign each output
+  once per clocked activation, and the stand-in and the self-test manager
+  change their outputs on the falling edge with blocking assignments.
+- A variable's declaration initializer is not applied before an ``initial``
+  block of the same module reads it, so every variable is set in an
+  ``initial`` block.
+- The properties use no ``or``, ``within`` or ``[->N]``, which Verilator
+  accepts without checking.
+
+Open points
+-----------
+
+- ``make test-top`` has not passed a case: the top is not assembled yet, and
+  the target fails at the build. The 26 cases that ``dv/model/gen_cases.py``
+  writes for the five suites were loaded into the stand-in build. All parsed
+  without error, the first job's header beat matched in every case, and every
+  case failed on the payload, as it must against a model that does not decode.
+- No run forces a lane fault, so the abort path of the MAC model runs only
+  against the stand-in. A forced fault needs a path into the RTL, which the
+  testbench does not yet know.
+- The iteration-time figure depends on ``meta.txt`` giving the circulant
+  count, and on C being 1 or an iteration total being given.
+- No functional coverage is collected.

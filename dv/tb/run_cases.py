@@ -1,0 +1,161 @@
+#!/usr/bin/env python3
+"""Run the top-level testbench over generated case folders."""
+
+import argparse
+import concurrent.futures
+import pathlib
+import re
+import shlex
+import subprocess
+import sys
+import time
+
+
+# A test list line is SUITE RUN all|first PLUSARGS. A plusarg expect_fail=REGEX
+# marks a run that must fail with a closing line matching REGEX.
+def read_tests(path):
+    tests = []
+    for number, line in enumerate(pathlib.Path(path).read_text().splitlines(), 1):
+        line = line.split("#", 1)[0].strip()
+        if not line:
+            continue
+        fields = line.split()
+        if len(fields) < 3 or fields[2] not in ("all", "first"):
+            raise SystemExit(f"{path}:{number}: expected SUITE RUN all|first PLUSARGS")
+        tests.append((fields[0], fields[1], fields[2], fields[3:]))
+    return tests
+
+
+def generate(template, root, suite):
+    out = root / suite
+    command = template.format(out=root, suite=suite)
+    print(f"run_cases: generating {suite}: {command}", flush=True)
+    result = subprocess.run(shlex.split(command), capture_output=True, text=True)
+    if result.returncode != 0:
+        message = (result.stderr or result.stdout).strip().splitlines()
+        return None, message[-1] if message else f"exit code {result.returncode}"
+    if (out / "jobs.txt").exists():
+        return [out], None
+    cases = sorted(p for p in out.iterdir() if (p / "jobs.txt").exists()) if out.exists() else []
+    if not cases:
+        return None, f"no case folders under {out}"
+    return cases, None
+
+
+def seed_of(plusargs):
+    for arg in plusargs:
+        match = re.fullmatch(r"\+seed=(\d+)", arg)
+        if match:
+            return match.group(1)
+    return "1"
+
+
+def run_one(sim, case, label, plusargs, logs, timeout):
+    log = logs / (label.replace("/", "__") + ".log")
+
+    # Split off the expected failure
+    expected = [a.split("=", 1)[1] for a in plusargs if a.startswith("expect_fail=")]
+    plusargs = [a for a in plusargs if not a.startswith("expect_fail=")]
+    command = [sim, f"+case={case}", f"+label={label}", *plusargs,
+               "+verilator+rand+reset+2", f"+verilator+seed+{seed_of(plusargs)}"]
+    start = time.monotonic()
+    try:
+        result = subprocess.run(command, capture_output=True, text=True, timeout=timeout)
+        output = result.stdout + result.stderr
+        code = result.returncode
+    except subprocess.TimeoutExpired as error:
+        output = error.stdout or ""
+        if isinstance(output, bytes):
+            output = output.decode(errors="replace")
+        log.write_text(" ".join(command) + "\n" + output)
+        return [f"FAIL {label} wall-clock time-out after {timeout} s"], [], time.monotonic() - start
+    log.write_text(" ".join(command) + "\n" + output)
+
+    closing = None
+    targets = []
+    for line in output.splitlines():
+        if line.startswith(("PASS ", "FAIL ")):
+            closing = line
+        elif line.startswith("TARGET "):
+            targets.append(line)
+    lines = []
+    measured = []
+    if closing is None:
+        errors = [l for l in output.splitlines() if "%Error" in l or "Assertion" in l]
+        reason = errors[0].strip() if errors else f"exit code {code}"
+        lines.append(f"FAIL {label} no closing line: {reason}")
+    elif closing.split()[1] != label:
+        lines.append(f"FAIL {label} closing line names another case: {closing}")
+    elif expected:
+        if closing.startswith("FAIL") and all(re.search(e, closing) for e in expected):
+            lines.append(f"PASS {label} failed as intended: {closing[5 + len(label):].strip()}")
+        else:
+            lines.append(f"FAIL {label} expected a failure matching {expected}: {closing}")
+    elif closing.startswith("PASS") and code != 0:
+        lines.append(f"FAIL {label} exit code {code} after PASS")
+    else:
+        lines.append(closing)
+    for line in targets:
+        fields = line.split(maxsplit=4)
+        if len(fields) < 4 or fields[3] not in ("MET", "MISSED"):
+            lines.append(f"FAIL {label} unparsed target line: {line}")
+            continue
+        verdict = "PASS" if fields[3] == "MET" else "FAIL"
+        detail = fields[4] if len(fields) > 4 else ""
+        measured.append(f"{verdict} target-{fields[1]}/{fields[2]} {detail}")
+    return lines, measured, time.monotonic() - start
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--sim", required=True)
+    parser.add_argument("--tests", required=True)
+    parser.add_argument("--cases", required=True)
+    parser.add_argument("--generator", required=True,
+                        help="command with {out} and {suite}, writing {out}/{suite}/CASE")
+    parser.add_argument("--logs", required=True)
+    parser.add_argument("--results", required=True)
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--no-targets", action="store_true")
+    args = parser.parse_args()
+
+    root = pathlib.Path(args.cases)
+    logs = pathlib.Path(args.logs)
+    root.mkdir(parents=True, exist_ok=True)
+    logs.mkdir(parents=True, exist_ok=True)
+    results = []
+
+    # Generate each suite once
+    suites = {}
+    runs = []
+    for suite, run, which, plusargs in read_tests(args.tests):
+        if suite not in suites:
+            suites[suite] = generate(args.generator, root, suite)
+        cases, error = suites[suite]
+        if cases is None:
+            results.append(f"FAIL {suite}/{run} case generation failed: {error}")
+            continue
+        for case in cases if which == "all" else cases[:1]:
+            runs.append((case, f"{suite}/{run}/{case.name}", plusargs))
+
+    # Run the cases
+    print(f"run_cases: {len(runs)} runs on {args.jobs} workers", flush=True)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_one, args.sim, case, label, plusargs, logs, args.timeout)
+                   for case, label, plusargs in runs]
+        for future in futures:
+            lines, measured, seconds = future.result()
+            results.extend(lines)
+            if not args.no_targets:
+                results.extend(measured)
+            print(f"run_cases: {lines[0]} ({seconds:.0f} s)", flush=True)
+
+    pathlib.Path(args.results).write_text("".join(line + "\n" for line in results))
+    failed = sum(1 for line in results if line.startswith("FAIL"))
+    print(f"run_cases: {len(results) - failed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

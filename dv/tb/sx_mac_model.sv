@@ -1,0 +1,843 @@
+// MAC and host model
+
+module sx_mac_model #(
+    parameter int SALT = 16
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               irq,
+          sx_apb_if.requester apb,
+          sx_axis_if.source   llr,
+          sx_axis_if.sink     res
+);
+  import sx_tb_pkg::*;
+
+  typedef logic [LLR_BUS_W-1:0] llr_beat_t;
+  typedef logic [RES_W-1:0] res_beat_t;
+
+  typedef enum int {
+    SENT,
+    DONE,
+    RELEASED,
+    RESEND,
+    CANCELLED
+  } inst_state_e;
+
+  sx_apb_bfm u_apb (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .apb  (apb)
+  );
+
+  sx_axis_src_bfm #(
+      .DATA_W(LLR_BUS_W),
+      .SALT  (SALT + 1)
+  ) u_llr (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .axis (llr)
+  );
+
+  sx_axis_sink_bfm #(
+      .DATA_W(RES_W),
+      .SALT  (SALT + 2)
+  ) u_res (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .axis (res)
+  );
+
+  // Case contents
+  logic [11:0] config_addr[$];
+  logic [31:0] config_data[$];
+  logic [31:0] desc0[$];
+  logic [31:0] desc1[$];
+  logic [31:0] desc2[$];
+  logic [31:0] desc3[$];
+  llr_beat_t llr_data[$];
+  bit llr_last[$];
+  int llr_first[$];
+  int llr_beats[$];
+  res_beat_t exp_data[$];
+  bit exp_last[$];
+  int exp_first[$];
+  int exp_beats[$];
+  string fault_kind[$];
+  logic [39:0] fault_addr[$];
+  int circulants[int];
+  int iterations[int];
+
+  // Job instances, one per push
+  int inst_job[$];
+  int inst_handle[$];
+  inst_state_e inst_state[$];
+  int inst_epoch[$];
+  int inst_outcome[$];
+  bit inst_cancel[$];
+  int inst_rx_first[$];
+  int inst_rx_beats[$];
+  longint unsigned inst_llr_start[$];
+  longint unsigned inst_llr_end[$];
+  longint unsigned inst_decode_start[$];
+  longint unsigned inst_decode_end[$];
+  int inflight[$];
+  int unresolved[$];
+  int submit[$];
+  res_beat_t rx_data[$];
+  int job_inst[$];
+
+  // Run state
+  bit stop_request;
+  bit finished;
+  bit hold;
+  bit push_lock;
+  bit serial;
+  int live;
+  int pushes;
+  int released;
+  int commits;
+  int aborts;
+  int cancels;
+  int prestaged;
+  int packets_seen;
+  bit ctrl_enable;
+  logic [31:0] irq_enable;
+  longint unsigned now;
+  int sweep_kick;
+  longint unsigned last_message;
+  bit saw_result;
+  bit memory_errors;
+  bit saw_reject;
+  int last_commit;
+  bit seen_epochs[int];
+
+  initial begin
+    serial = 0;
+    sweep_kick = plusarg_int("sweep_kick", 0);
+    now = 0;
+    clear();
+  end
+
+  always @(posedge clk) now++;
+
+  // Forget every instance, keep the loaded case
+  function automatic void clear();
+    inst_job.delete();
+    inst_handle.delete();
+    inst_state.delete();
+    inst_epoch.delete();
+    inst_outcome.delete();
+    inst_cancel.delete();
+    inst_rx_first.delete();
+    inst_rx_beats.delete();
+    inst_llr_start.delete();
+    inst_llr_end.delete();
+    inst_decode_start.delete();
+    inst_decode_end.delete();
+    inflight.delete();
+    unresolved.delete();
+    submit.delete();
+    rx_data.delete();
+    job_inst.delete();
+    for (int j = 0; j < desc0.size(); j++) begin
+      submit.push_back(j);
+      job_inst.push_back(-1);
+    end
+    stop_request = 0;
+    finished = 0;
+    hold = 0;
+    push_lock = 0;
+    live = 0;
+    pushes = 0;
+    released = 0;
+    commits = 0;
+    aborts = 0;
+    cancels = 0;
+    prestaged = -1;
+    packets_seen = 0;
+    ctrl_enable = 0;
+    irq_enable = '0;
+    last_message = 0;
+    saw_result = 0;
+    memory_errors = 0;
+    saw_reject = 0;
+    last_commit = -1;
+    seen_epochs.delete();
+    u_llr.flush();
+    u_res.flush();
+  endfunction
+
+  // Case loading
+
+  function automatic int open_case_file(string dir, string name, bit required);
+    int fd;
+    fd = $fopen({dir, "/", name}, "r");
+    if (fd == 0 && required) note_error($sformatf("cannot open %s/%s", dir, name));
+    return fd;
+  endfunction
+
+  function automatic bit skip_line(string line);
+    if (line.len() == 0) return 1;
+    if (line[0] == "#" || line[0] == "\n" || line[0] == "\r") return 1;
+    return 0;
+  endfunction
+
+  function automatic string trim(string line);
+    int last;
+    last = line.len() - 1;
+    while (last >= 0 && (line[last] == "\n" || line[last] == "\r" || line[last] == " ")) last--;
+    return line.substr(0, last);
+  endfunction
+
+  function automatic void load_beats(string dir, string name, int digits, bit wide);
+    int fd;
+    int number;
+    int first;
+    string line;
+    fd = open_case_file(dir, name, 1);
+    if (fd == 0) return;
+    number = 0;
+    first  = 0;
+    forever begin
+      int last;
+      int fields;
+      int digits_read;
+      string hex;
+      logic [LLR_BUS_W-1:0] value;
+      if ($fgets(line, fd) == 0) break;
+      number++;
+      if (skip_line(line)) continue;
+      fields = $sscanf(line, "%d %s", last, hex);
+      digits_read = $sscanf(hex, "%h", value);
+      if (fields != 2 || hex.len() != digits || last > 1 || digits_read != 1) begin
+        note_error($sformatf("%s line %0d not parsed: %s", name, number, trim(line)));
+        continue;
+      end
+      if (wide) begin
+        llr_data.push_back(value);
+        llr_last.push_back(last[0]);
+        if (last[0]) begin
+          llr_first.push_back(first);
+          llr_beats.push_back(llr_data.size() - first);
+          first = llr_data.size();
+        end
+      end else begin
+        exp_data.push_back(value[RES_W-1:0]);
+        exp_last.push_back(last[0]);
+        if (last[0]) begin
+          exp_first.push_back(first);
+          exp_beats.push_back(exp_data.size() - first);
+          first = exp_data.size();
+        end
+      end
+    end
+    $fclose(fd);
+    if ((wide ? llr_data.size() : exp_data.size()) != first)
+      note_error($sformatf("%s ends inside a packet", name));
+  endfunction
+
+  function automatic void load_case(string dir);
+    int fd;
+    int number;
+    string line;
+    config_addr.delete();
+    config_data.delete();
+    desc0.delete();
+    desc1.delete();
+    desc2.delete();
+    desc3.delete();
+    llr_data.delete();
+    llr_last.delete();
+    llr_first.delete();
+    llr_beats.delete();
+    exp_data.delete();
+    exp_last.delete();
+    exp_first.delete();
+    exp_beats.delete();
+    fault_kind.delete();
+    fault_addr.delete();
+    circulants.delete();
+    iterations.delete();
+
+    // Register writes
+    fd = open_case_file(dir, "config.txt", 1);
+    number = 0;
+    forever begin
+      logic [31:0] addr;
+      logic [31:0] data;
+      int fields;
+      if (fd == 0 || $fgets(line, fd) == 0) break;
+      number++;
+      if (skip_line(line)) continue;
+      fields = $sscanf(line, "%h %h", addr, data);
+      if (fields != 2) begin
+        note_error($sformatf("config.txt line %0d not parsed: %s", number, trim(line)));
+        continue;
+      end
+      config_addr.push_back(addr[11:0]);
+      config_data.push_back(data);
+    end
+    if (fd != 0) $fclose(fd);
+
+    // Job descriptors
+    fd = open_case_file(dir, "jobs.txt", 1);
+    number = 0;
+    forever begin
+      logic [31:0] word[4];
+      int fields;
+      if (fd == 0 || $fgets(line, fd) == 0) break;
+      number++;
+      if (skip_line(line)) continue;
+      fields = $sscanf(line, "%h %h %h %h", word[0], word[1], word[2], word[3]);
+      if (fields != 4) begin
+        note_error($sformatf("jobs.txt line %0d not parsed: %s", number, trim(line)));
+        continue;
+      end
+      desc0.push_back(word[0]);
+      desc1.push_back(word[1]);
+      desc2.push_back(word[2]);
+      desc3.push_back(word[3]);
+    end
+    if (fd != 0) $fclose(fd);
+
+    // Packets in and out
+    load_beats(dir, "llr.hex", LLR_BUS_W / 4, 1);
+    load_beats(dir, "expected.hex", RES_W / 4, 0);
+    if (llr_first.size() != desc0.size())
+      note_error($sformatf("llr.hex holds %0d packets for %0d jobs", llr_first.size(), desc0.size()
+                 ));
+    if (exp_first.size() != desc0.size())
+      note_error($sformatf(
+                 "expected.hex holds %0d packets for %0d jobs", exp_first.size(), desc0.size()));
+
+    // Memory faults
+    fd = open_case_file(dir, "faults.txt", 0);
+    number = 0;
+    forever begin
+      string kind;
+      string what;
+      logic [39:0] addr;
+      int fields;
+      if (fd == 0 || $fgets(line, fd) == 0) break;
+      number++;
+      if (skip_line(line)) continue;
+      fields = $sscanf(line, "%s %h %s", kind, addr, what);
+      if (fields != 3 || what != "slverr" || (kind != "read" && kind != "write")) begin
+        note_error($sformatf("faults.txt line %0d not parsed: %s", number, trim(line)));
+        continue;
+      end
+      fault_kind.push_back(kind);
+      fault_addr.push_back(addr);
+    end
+    if (fd != 0) $fclose(fd);
+
+    // Circulant and iteration counts for the iteration-time target
+    fd = open_case_file(dir, "meta.txt", 0);
+    forever begin
+      string word;
+      string key;
+      int job;
+      int count;
+      int fields;
+      if (fd == 0 || $fgets(line, fd) == 0) break;
+      fields = $sscanf(line, "%s %d %s %d", word, job, key, count);
+      if (fields == 4 && word == "job") begin
+        if (key == "circulants") circulants[job] = count;
+        if (key == "iterations") iterations[job] = count;
+      end
+    end
+    if (fd != 0) $fclose(fd);
+
+    $display("case %s: %0d jobs, %0d LLR beats, %0d result beats, %0d faults, %0d config writes",
+             dir, desc0.size(), llr_data.size(), exp_data.size(), fault_kind.size(),
+             config_addr.size());
+    clear();
+  endfunction
+
+  // First job whose expected outcome is decoded, or -1
+  function automatic int first_decodable();
+    foreach (exp_first[job]) begin
+      if (exp_data[exp_first[job]+exp_beats[job]-1][1:0] == 2'(OUTCOME_DECODED)) return job;
+    end
+    return -1;
+  endfunction
+
+  // Register access
+
+  task automatic reg_write(input logic [11:0] addr, input logic [31:0] data,
+                           input bit expect_error);
+    bit error;
+    u_apb.write(addr, data, error);
+    if (error != expect_error)
+      note_error(
+          $sformatf(
+          "APB write 0x%h to 0x%h: PSLVERR %0d, expected %0d", data, addr, error, expect_error));
+  endtask
+
+  task automatic reg_read(input logic [11:0] addr, output logic [31:0] data);
+    bit error;
+    u_apb.read(addr, data, error);
+    if (error) note_error($sformatf("APB read of 0x%h: PSLVERR", addr));
+  endtask
+
+  task automatic apply_config();
+    bit ctrl_written;
+    ctrl_written = 0;
+    foreach (config_addr[i]) begin
+      reg_write(config_addr[i], config_data[i], 0);
+      if (config_addr[i] == REG_CTRL) begin
+        ctrl_written = 1;
+        ctrl_enable  = config_data[i][CTRL_ENABLE];
+      end
+      if (config_addr[i] == REG_IRQ_ENABLE) irq_enable = config_data[i];
+    end
+    if (!ctrl_written) begin
+      reg_write(REG_CTRL, 32'h1 << CTRL_ENABLE, 0);
+      ctrl_enable = 1;
+    end
+  endtask
+
+  // Queue a job's packet on the LLR stream
+  function automatic void stream_packet(int job);
+    for (int b = 0; b < llr_beats[job]; b++) begin
+      u_llr.push(llr_data[llr_first[job]+b], llr_last[llr_first[job]+b]);
+    end
+  endfunction
+
+  // Put the first job's packet on the stream before any push
+  function automatic void prestage_first();
+    if (submit.size() == 0) return;
+    stream_packet(submit[0]);
+    prestaged = submit[0];
+  endfunction
+
+  task automatic take_lock();
+    while (push_lock) @(posedge clk);
+    push_lock = 1;
+  endtask
+
+  // Push jobs while handles are free
+  task automatic push_loop();
+    forever begin
+      int job;
+      int inst;
+      logic [31:0] value;
+      while (submit.size() == 0 || hold || live >= JOBS || (serial && inflight.size() > 0)) begin
+        @(posedge clk);
+      end
+      take_lock();
+      if (submit.size() == 0 || hold || live >= JOBS) begin
+        push_lock = 0;
+        continue;
+      end
+      job = submit[0];
+      reg_write(REG_JOB_DESC0, desc0[job], 0);
+      reg_write(REG_JOB_DESC0 + 12'h4, desc1[job], 0);
+      reg_write(REG_JOB_DESC0 + 12'h8, desc2[job], 0);
+      reg_write(REG_JOB_DESC0 + 12'hC, desc3[job], 0);
+      if (prestaged == job) prestaged = -1;
+      else stream_packet(job);
+      inst = inst_job.size();
+      inst_job.push_back(job);
+      inst_handle.push_back(pushes % JOBS);
+      inst_state.push_back(SENT);
+      inst_epoch.push_back(-1);
+      inst_outcome.push_back(-1);
+      inst_cancel.push_back(0);
+      inst_rx_first.push_back(0);
+      inst_rx_beats.push_back(0);
+      inst_llr_start.push_back(0);
+      inst_llr_end.push_back(0);
+      inst_decode_start.push_back(0);
+      inst_decode_end.push_back(0);
+      if (serial) begin
+        reg_read(REG_DECODE_CYCLES, value);
+        inst_decode_start[inst] = 64'(value);
+      end
+      reg_write(REG_JOB_PUSH, 32'h1, 0);
+      pushes++;
+      live++;
+      inflight.push_back(inst);
+      unresolved.push_back(inst);
+      void'(submit.pop_front());
+      reg_read(REG_JOB_HANDLE, value);
+      if (value[4:0] != 5'(inst_handle[inst]) || !value[8])
+        note_error($sformatf(
+                   "JOB_HANDLE 0x%h after push %0d, expected handle %0d",
+                   value,
+                   pushes - 1,
+                   inst_handle[inst]
+                   ));
+      $display("[%0d] push job %0d as handle %0d", now, job, inst_handle[inst]);
+      push_lock = 0;
+    end
+  endtask
+
+  // Result packets
+
+  task automatic receive_packet(output int first, output int beats);
+    res_beat_t data;
+    bit last;
+    first = rx_data.size();
+    beats = 0;
+    do begin
+      u_res.get_beat(data, last);
+      rx_data.push_back(data);
+      beats++;
+    end while (!last);
+    last_message = now;
+  endtask
+
+  // Compare a released result with the expected packet
+  function automatic void release_result(int inst);
+    int job;
+    int first;
+    job = inst_job[inst];
+    inst_state[inst] = RELEASED;
+    live--;
+    if (job_inst[job] >= 0) begin
+      note_error($sformatf("job %0d released twice", job));
+      return;
+    end
+    job_inst[job] = inst;
+    released++;
+    first = inst_rx_first[inst];
+    if (inst_rx_beats[inst] != exp_beats[job]) begin
+      note_error($sformatf(
+                 "job %0d: %0d result beats, expected %0d", job, inst_rx_beats[inst], exp_beats[job]
+                 ));
+      return;
+    end
+    for (int b = 0; b < exp_beats[job]; b++) begin
+      res_beat_t expected;
+      res_beat_t got;
+      res_beat_t mask;
+      expected = exp_data[exp_first[job]+b];
+      got = rx_data[first+b];
+      mask = '1;
+      if (b == 0) begin
+        mask[12:8]  = '0;
+        mask[23:16] = '0;
+      end
+      if (b == exp_beats[job] - 1) mask[231:224] = '0;
+      if ((expected & mask) != (got & mask)) begin
+        note_error($sformatf(
+                   "job %0d beat %0d expected %h got %h", job, b, expected & mask, got & mask));
+        return;
+      end
+    end
+    $display("[%0d] job %0d released, handle %0d, epoch %0d, outcome %0d", now, job,
+             inst_handle[inst], inst_epoch[inst], inst_outcome[inst]);
+  endfunction
+
+  function automatic void remove_unresolved(int inst);
+    foreach (unresolved[i]) begin
+      if (unresolved[i] == inst) begin
+        unresolved.delete(i);
+        return;
+      end
+    end
+  endfunction
+
+  task automatic take_result(int first, int beats);
+    int inst;
+    int job;
+    res_beat_t header;
+    res_beat_t trailer;
+    logic [31:0] value;
+    if (inflight.size() == 0) begin
+      note_error("result packet with no job in flight");
+      return;
+    end
+    inst = inflight.pop_front();
+    job = inst_job[inst];
+    header = rx_data[first];
+    trailer = rx_data[first+beats-1];
+    inst_rx_first[inst] = first;
+    inst_rx_beats[inst] = beats;
+    inst_epoch[inst] = int'(header[23:16]);
+    inst_outcome[inst] = int'(trailer[1:0]);
+    seen_epochs[inst_epoch[inst]] = 1;
+    saw_result = 1;
+    if (header[12:8] != 5'(inst_handle[inst]))
+      note_error($sformatf(
+                 "result for job %0d carries handle %0d, pushed as %0d",
+                 job,
+                 header[12:8],
+                 inst_handle[inst]
+                 ));
+    if (header[47:32] != desc3[job][31:16])
+      note_error($sformatf(
+                 "result carries tag 0x%h, expected job %0d with tag 0x%h",
+                 header[47:32],
+                 job,
+                 desc3[job][31:16]
+                 ));
+    if (serial) begin
+      reg_read(REG_DECODE_CYCLES, value);
+      inst_decode_end[inst] = 64'(value);
+    end
+
+    // Jobs pending when an abort arrived come back cancelled
+    if (inst_cancel[inst]) begin
+      if (trailer[1:0] != 2'(OUTCOME_CANCELLED))
+        note_error(
+            $sformatf(
+            "job %0d pushed before ABORT_ACK returned outcome %0d, not cancelled", job, trailer[1:0]
+            ));
+      inst_state[inst] = CANCELLED;
+      cancels++;
+      live--;
+      $display("[%0d] job %0d cancelled, handle %0d", now, job, inst_handle[inst]);
+      return;
+    end
+
+    case (int'(trailer[1:0]))
+      OUTCOME_DECODED: begin
+        inst_state[inst] = DONE;
+        if (inst_epoch[inst] == last_commit)
+          note_error($sformatf("job %0d result in epoch %0d after its commit", job, last_commit));
+      end
+      OUTCOME_CANCELLED: note_error($sformatf("job %0d cancelled with no abort message", job));
+      default: begin
+        if (trailer[1:0] == 2'(OUTCOME_REJECTED)) saw_reject = 1;
+        remove_unresolved(inst);
+        release_result(inst);
+      end
+    endcase
+  endtask
+
+  task automatic take_commit(int first);
+    int epoch;
+    int kept  [$];
+    bit found;
+    epoch = int'(rx_data[first][23:16]);
+    found = 0;
+    foreach (unresolved[i]) begin
+      int inst;
+      inst = unresolved[i];
+      if (inst_state[inst] == DONE && inst_epoch[inst] == epoch) begin
+        release_result(inst);
+        found = 1;
+      end else begin
+        if (!found && inst_state[inst] == DONE)
+          note_error($sformatf("commit of epoch %0d before older epoch %0d", epoch, inst_epoch[inst]
+                     ));
+        kept.push_back(inst);
+      end
+    end
+    unresolved = kept;
+
+    // A job rejected at its start may be the only job of its epoch
+    if (!found && !seen_epochs.exists(epoch))
+      note_error($sformatf("commit of epoch %0d, which no result carried", epoch));
+    commits++;
+    last_commit = epoch;
+    $display("[%0d] commit epoch %0d", now, epoch);
+  endtask
+
+  task automatic take_abort(int first);
+    int newest;
+    int oldest;
+    int resend[$];
+    logic [31:0] status;
+    newest = int'(rx_data[first][23:16]);
+    oldest = int'(rx_data[first][39:32]);
+    aborts++;
+    $display("[%0d] abort epochs %0d to %0d", now, oldest, newest);
+
+    // Stop pushing, then let a push in progress finish
+    hold = 1;
+    take_lock();
+
+    // Drop the aborted results and expect the rest cancelled
+    foreach (unresolved[i]) begin
+      int inst;
+      inst = unresolved[i];
+      if (inst_state[inst] == DONE) begin
+        if (8'(inst_epoch[inst] - oldest) > 8'(newest - oldest))
+          note_error($sformatf(
+                     "abort of epochs %0d to %0d drops job %0d of epoch %0d",
+                     oldest,
+                     newest,
+                     inst_job[inst],
+                     inst_epoch[inst]
+                     ));
+        live--;
+      end else begin
+        inst_cancel[inst] = 1;
+      end
+      inst_state[inst] = RESEND;
+      resend.push_back(inst_job[inst]);
+    end
+    unresolved.delete();
+
+    // Acknowledge, then resubmit in the original order
+    reg_read(REG_STATUS, status);
+    if (!status[STATUS_ABORT_WAIT])
+      note_error($sformatf("STATUS 0x%h after an abort message", status));
+    reg_write(REG_CTRL, (32'(ctrl_enable) << CTRL_ENABLE) | (32'h1 << CTRL_ABORT_ACK), 0);
+    for (int i = resend.size() - 1; i >= 0; i--) submit.push_front(resend[i]);
+    $display("[%0d] ABORT_ACK written, %0d jobs to resubmit", now, resend.size());
+    hold = 0;
+    push_lock = 0;
+  endtask
+
+  task automatic receive_loop();
+    forever begin
+      int first;
+      int beats;
+      receive_packet(first, beats);
+      case (int'(rx_data[first][3:0]))
+        KIND_RESULT: take_result(first, beats);
+        KIND_COMMIT: begin
+          if (beats != 1) note_error("commit message longer than one beat");
+          take_commit(first);
+        end
+        KIND_ABORT: begin
+          if (beats != 1) note_error("abort message longer than one beat");
+          take_abort(first);
+        end
+        default: note_error($sformatf("packet of unknown kind %0d", rx_data[first][3:0]));
+      endcase
+      if (released == desc0.size() && inflight.size() == 0 && unresolved.size() == 0
+          && submit.size() == 0)
+        finished = 1;
+    end
+  endtask
+
+  // Request a sweep when results wait long for a commit
+  task automatic kick_loop();
+    forever begin
+      @(posedge clk);
+      if (sweep_kick > 0 && unresolved.size() > 0 && inflight.size() == 0
+          && now - last_message > longint'(sweep_kick)) begin
+        $display("[%0d] no commit for %0d cycles, writing CTRL.SWEEP_NOW", now, sweep_kick);
+        reg_write(REG_CTRL, (32'(ctrl_enable) << CTRL_ENABLE) | (32'h1 << CTRL_SWEEP_NOW), 0);
+        last_message = now;
+      end
+    end
+  endtask
+
+  // Track packets accepted on the LLR stream
+  always @(posedge clk) begin
+    if (rst_n && llr.tvalid && llr.tready) begin
+      if (packets_seen < inst_job.size()) begin
+        if (inst_llr_start[packets_seen] == 0) inst_llr_start[packets_seen] = now;
+        inst_llr_end[packets_seen] = now;
+      end
+      if (llr.tlast) packets_seen++;
+    end
+  end
+
+  // Run the case until every job is released or a stop is requested
+  task automatic run();
+    apply_config();
+    fork
+      begin
+        fork
+          push_loop();
+          receive_loop();
+          kick_loop();
+          while (!finished && !stop_request) @(posedge clk);
+        join_any
+        disable fork;
+      end
+    join
+    if (push_lock) push_lock = 0;
+  endtask
+
+  // Closing checks
+
+  task automatic check_status_table();
+    int first_inst;
+    first_inst = inst_job.size() > JOBS ? inst_job.size() - JOBS : 0;
+    for (int inst = first_inst; inst < inst_job.size(); inst++) begin
+      logic [31:0] word[8];
+      res_beat_t trailer;
+      int expected_state;
+      int job;
+      job = inst_job[inst];
+      for (int w = 0; w < 8; w++) begin
+        reg_read(REG_JOB_STATUS + 12'(32 * inst_handle[inst] + 4 * w), word[w]);
+      end
+
+      // An array-failed job has no final state of its own in the status table
+      case (inst_state[inst])
+        CANCELLED: expected_state = STATE_CANCELLED;
+        RESEND: expected_state = STATE_ABORTED;
+        default: begin
+          expected_state = STATE_COMMITTED;
+          if (inst_outcome[inst] == OUTCOME_REJECTED) expected_state = STATE_REJECTED;
+          if (inst_outcome[inst] == OUTCOME_ARRAY_FAILED) expected_state = int'(word[0][2:0]);
+        end
+      endcase
+      if (word[0][2:0] != 3'(expected_state)) begin
+        note_error($sformatf(
+                   "status of handle %0d (job %0d) is state %0d, expected %0d",
+                   inst_handle[inst],
+                   job,
+                   word[0][2:0],
+                   expected_state
+                   ));
+        continue;
+      end
+      if (inst_state[inst] != RELEASED) continue;
+      // The table may hold a write error that arrived after the trailer was sent
+      trailer = rx_data[inst_rx_first[inst]+inst_rx_beats[inst]-1];
+      if (word[0][7:4] != trailer[7:4] || (word[0][20:16] & trailer[12:8]) != trailer[12:8]
+          || word[1][15:0] != desc3[job][31:16] || word[1][23:16] != desc3[job][7:0]
+          || word[7][0] != trailer[16] || word[7][15:8] != trailer[47:40])
+        note_error($sformatf(
+                   "status of handle %0d (job %0d) 0x%h 0x%h 0x%h disagrees with trailer %h",
+                   inst_handle[inst],
+                   job,
+                   word[0],
+                   word[1],
+                   word[7],
+                   trailer
+                   ));
+      if (inst_outcome[inst] == OUTCOME_DECODED
+          && (word[0][15:8] != 8'(inst_epoch[inst]) || word[0][31:24] != trailer[39:32]
+              || word[1][29:24] != trailer[53:48]
+              || {word[6], word[5], word[4], word[3], word[2]} != trailer[223:64]))
+        note_error(
+            $sformatf(
+            "status of handle %0d (job %0d) disagrees with its result", inst_handle[inst], job));
+    end
+  endtask
+
+  task automatic check_interrupts();
+    logic [31:0] status;
+    logic [31:0] expected;
+    reg_read(REG_IRQ_STATUS, status);
+    expected = '0;
+    expected[IRQ_RESULT] = saw_result;
+    expected[IRQ_COMMIT] = commits > 0;
+    expected[IRQ_ABORT] = aborts > 0;
+    expected[IRQ_SB_ERROR] = memory_errors;
+    expected[IRQ_REJECT] = saw_reject;
+    if ((status & 32'h37) != expected)
+      note_error($sformatf(
+                 "IRQ_STATUS 0x%h, expected 0x%h in bits 5, 4, 2, 1 and 0", status, expected));
+    @(posedge clk);
+    if (irq != |(status & irq_enable))
+      note_error($sformatf(
+                 "irq %0d with IRQ_STATUS 0x%h and IRQ_ENABLE 0x%h", irq, status, irq_enable));
+    reg_write(REG_IRQ_STATUS, status, 0);
+    reg_read(REG_IRQ_STATUS, status);
+    if (status != '0) note_error($sformatf("IRQ_STATUS 0x%h after clearing", status));
+    repeat (2) @(posedge clk);
+    if (irq) note_error("irq high with IRQ_STATUS clear");
+  endtask
+
+  task automatic closing_checks();
+    logic [31:0] status;
+    reg_read(REG_STATUS, status);
+    if (status[5:0] != 0 || status[14:12] != 0)
+      note_error($sformatf("STATUS 0x%h at the end: jobs or epochs outstanding", status));
+    check_status_table();
+    check_interrupts();
+  endtask
+
+endmodule

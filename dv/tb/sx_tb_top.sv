@@ -1,0 +1,421 @@
+// Inline top-level testbench
+
+`ifndef SX_TB_DUT
+`define SX_TB_DUT sx_ldpc_inline
+`endif
+
+module sx_tb_top;
+  import sx_tb_pkg::*;
+
+  localparam int RESET_CYCLES = 8;
+  localparam int RESET_MIN = 4;
+
+  logic clk;
+  logic rst_n;
+  logic rst_n_next;
+  logic irq;
+
+  sx_apb_if apb_if ();
+  sx_axis_if #(.DATA_W(LLR_BUS_W)) llr_if ();
+  sx_axis_if #(.DATA_W(RES_W)) res_if ();
+  sx_axi_if sb_if ();
+
+  `SX_TB_DUT u_dut (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .irq         (irq),
+      .apb_paddr   (apb_if.paddr),
+      .apb_psel    (apb_if.psel),
+      .apb_penable (apb_if.penable),
+      .apb_pwrite  (apb_if.pwrite),
+      .apb_pwdata  (apb_if.pwdata),
+      .apb_pstrb   (apb_if.pstrb),
+      .apb_pprot   (apb_if.pprot),
+      .apb_prdata  (apb_if.prdata),
+      .apb_pready  (apb_if.pready),
+      .apb_pslverr (apb_if.pslverr),
+      .s_llr_tvalid(llr_if.tvalid),
+      .s_llr_tdata (llr_if.tdata),
+      .s_llr_tlast (llr_if.tlast),
+      .s_llr_tready(llr_if.tready),
+      .m_res_tvalid(res_if.tvalid),
+      .m_res_tdata (res_if.tdata),
+      .m_res_tlast (res_if.tlast),
+      .m_res_tready(res_if.tready),
+      .m_sb_awid   (sb_if.awid),
+      .m_sb_awaddr (sb_if.awaddr),
+      .m_sb_awlen  (sb_if.awlen),
+      .m_sb_awsize (sb_if.awsize),
+      .m_sb_awburst(sb_if.awburst),
+      .m_sb_awcache(sb_if.awcache),
+      .m_sb_awprot (sb_if.awprot),
+      .m_sb_awvalid(sb_if.awvalid),
+      .m_sb_awready(sb_if.awready),
+      .m_sb_wdata  (sb_if.wdata),
+      .m_sb_wstrb  (sb_if.wstrb),
+      .m_sb_wlast  (sb_if.wlast),
+      .m_sb_wvalid (sb_if.wvalid),
+      .m_sb_wready (sb_if.wready),
+      .m_sb_bid    (sb_if.bid),
+      .m_sb_bresp  (sb_if.bresp),
+      .m_sb_bvalid (sb_if.bvalid),
+      .m_sb_bready (sb_if.bready),
+      .m_sb_arid   (sb_if.arid),
+      .m_sb_araddr (sb_if.araddr),
+      .m_sb_arlen  (sb_if.arlen),
+      .m_sb_arsize (sb_if.arsize),
+      .m_sb_arburst(sb_if.arburst),
+      .m_sb_arcache(sb_if.arcache),
+      .m_sb_arprot (sb_if.arprot),
+      .m_sb_arvalid(sb_if.arvalid),
+      .m_sb_arready(sb_if.arready),
+      .m_sb_rid    (sb_if.rid),
+      .m_sb_rdata  (sb_if.rdata),
+      .m_sb_rresp  (sb_if.rresp),
+      .m_sb_rlast  (sb_if.rlast),
+      .m_sb_rvalid (sb_if.rvalid),
+      .m_sb_rready (sb_if.rready)
+  );
+
+  // Models leave reset one cycle ahead of the block, so that they can drive
+  // every port in the block's first cycle out of reset, and enter it one
+  // cycle ahead, so that nothing is offered while the block is in reset.
+  sx_mac_model u_mac (
+      .clk  (clk),
+      .rst_n(rst_n_next),
+      .irq  (irq),
+      .apb  (apb_if),
+      .llr  (llr_if),
+      .res  (res_if)
+  );
+
+  sx_axi_mem_bfm u_mem (
+      .clk  (clk),
+      .rst_n(rst_n_next),
+      .axi  (sb_if)
+  );
+
+  // Run options
+  string case_dir;
+  string case_label;
+  int seed;
+  int backpressure;
+  int latency;
+  bit measure;
+  bit reset_test;
+  longint unsigned timeout;
+  longint unsigned rng;
+  bit ended;
+  bit write_faults;
+  bit queued_any;
+
+  // Clock, reset and cycle count
+  initial begin
+    clk = 0;
+    rst_n = 0;
+    rst_n_next = 0;
+    ended = 0;
+    cycle = 0;
+  end
+
+  always #2 clk = ~clk;
+
+  always @(posedge clk) begin
+    rst_n <= rst_n_next;
+    cycle <= cycle + 1;
+  end
+
+  // Nothing taken or issued before a job is queued
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      queued_any <= 0;
+    end else begin
+      if (u_mac.pushes > 0) queued_any <= 1;
+      if (!queued_any && llr_if.tvalid && llr_if.tready)
+        note_error("s_llr accepted a beat before any job was queued");
+      if (!queued_any && (sb_if.awvalid || sb_if.arvalid || sb_if.wvalid))
+        note_error("m_sb request before any job was queued");
+    end
+  end
+
+  // Stop on the first error or at the watchdog limit
+  always @(posedge clk) begin
+    if (!ended && error_count > 0) finish_fail(first_error);
+    if (!ended && cycle >= timeout)
+      finish_fail($sformatf(
+                  "watchdog: no completion after %0d cycles (%0d of %0d jobs released)",
+                  cycle,
+                  u_mac.released,
+                  u_mac.desc0.size()
+                  ));
+  end
+
+  // Draw from this model's generator
+  function automatic int unsigned draw(int unsigned span);
+    rng = rng_step(rng);
+    return span == 0 ? 0 : rng[63:32] % span;
+  endfunction
+
+  function automatic bit chance(int unsigned percent);
+    return draw(100) < percent;
+  endfunction
+
+  function automatic void print_statistics();
+    $display(
+        "memory: %0d writes (%0d SLVERR), %0d reads (%0d SLVERR), %0d reordered, %0d interleaved, %0d reads outstanding at most, %0d unwritten beats read",
+        u_mem.writes_done, u_mem.write_errors, u_mem.reads_done, u_mem.read_errors,
+        u_mem.reordered, u_mem.interleaved, u_mem.reads_outstanding_max, u_mem.unwritten_beats);
+    $display(
+        "streams: %0d LLR beats sent, %0d result beats received, %0d write and %0d read bursts accepted",
+        u_mac.u_llr.beats_sent, u_mac.u_res.beats_received, u_mem.aw_accepted, u_mem.ar_accepted);
+    $display(
+        "mac: %0d pushes, %0d released, %0d commits, %0d aborts, %0d cancelled, %0d APB transfers",
+        u_mac.pushes, u_mac.released, u_mac.commits, u_mac.aborts, u_mac.cancels,
+        u_mac.u_apb.transfers);
+  endfunction
+
+  function automatic void finish_fail(string message);
+    ended = 1;
+    print_statistics();
+    $display("FAIL %s %s", case_label, message);
+    $finish;
+  endfunction
+
+  // Reset control
+
+  task automatic enter_reset(int cycles);
+    @(posedge clk);
+    rst_n_next <= 0;
+    repeat (cycles) @(posedge clk);
+    u_mac.clear();
+  endtask
+
+  // Leave reset with an APB read and a stream beat in the block's first cycle
+  task automatic leave_reset();
+    logic [31:0] id;
+    bit error;
+    u_mac.prestage_first();
+    fork
+      begin
+        @(posedge clk);
+        rst_n_next <= 1;
+      end
+      u_mac.u_apb.read(REG_ID, id, error);
+    join
+    if (error || id != ID_VALUE)
+      note_error($sformatf("first-cycle read of ID: 0x%h, PSLVERR %0d", id, error));
+    $display("[%0d] out of reset, first-cycle ID read 0x%h", cycle, id);
+  endtask
+
+  // Register and queue limits, then a reset
+  task automatic check_registers();
+    logic [31:0] value;
+    bit error;
+    int job;
+    u_mac.u_apb.write(REG_ID, 32'h0, error);
+    if (!error) note_error("write to ID completed without PSLVERR");
+    u_mac.u_apb.read(12'h100, value, error);
+    if (!error) note_error("read of unmapped offset 0x100 completed without PSLVERR");
+    u_mac.u_apb.read(REG_JOB_PUSH, value, error);
+    if (error || value != 0)
+      note_error($sformatf("read of JOB_PUSH: 0x%h, PSLVERR %0d", value, error));
+
+    // Fill every handle with a decodable job and the block disabled, so that
+    // no job may start and none is rejected
+    job = u_mac.first_decodable();
+    if (job < 0) begin
+      note_error("reset test: the case has no job that decodes");
+      return;
+    end
+    for (int i = 0; i <= JOBS; i++) begin
+      u_mac.u_apb.write(REG_JOB_DESC0, u_mac.desc0[job], error);
+      u_mac.u_apb.write(REG_JOB_DESC0 + 12'h4, u_mac.desc1[job], error);
+      u_mac.u_apb.write(REG_JOB_DESC0 + 12'h8, u_mac.desc2[job], error);
+      u_mac.u_apb.write(REG_JOB_DESC0 + 12'hC, u_mac.desc3[job], error);
+      u_mac.u_apb.write(REG_JOB_PUSH, 32'h1, error);
+      queued_any = 1;
+      if (error != (i == JOBS))
+        note_error($sformatf(
+                   "push %0d of %0d with the block disabled: PSLVERR %0d", i + 1, JOBS + 1, error));
+      if (i == JOBS - 1) begin
+        u_mac.u_apb.read(REG_STATUS, value, error);
+        if (value[5:0] != 6'(JOBS) || !value[STATUS_QUEUE_FULL])
+          note_error($sformatf("STATUS 0x%h with %0d jobs queued", value, JOBS));
+      end
+    end
+    u_mac.u_apb.read(REG_JOB_HANDLE, value, error);
+    if (value[8:0] != {1'b1, 8'(JOBS - 1)})
+      note_error($sformatf("JOB_HANDLE 0x%h after a refused push", value));
+
+    // Check that no job starts while ENABLE is clear
+    repeat (200) @(posedge clk);
+    if (u_mem.aw_accepted + u_mem.ar_accepted + u_mac.u_res.beats_received != 0)
+      note_error("soft-buffer or result traffic with CTRL.ENABLE clear");
+    $display("[%0d] register checks done, queue full at %0d jobs", cycle, JOBS);
+  endtask
+
+  // Stop the run once a job streams and memory traffic is outstanding
+  task automatic stop_mid_traffic();
+    int delay;
+    while (u_mac.u_llr.beats_sent == 0 && !u_mac.finished) @(posedge clk);
+    for (int i = 0; i < 500 && u_mem.outstanding() == 0 && !u_mac.finished; i++) @(posedge clk);
+    delay = int'(draw(16));
+    repeat (delay) @(posedge clk);
+    u_mac.stop_request = 1;
+  endtask
+
+  // Measurements against the targets
+
+  function automatic void report_measurements();
+    longint unsigned total_llrs;
+    longint unsigned total_cycles;
+    real rate;
+    total_llrs   = 0;
+    total_cycles = 0;
+    for (int job = 0; job < u_mac.desc0.size(); job++) begin
+      int inst;
+      longint unsigned llrs;
+      longint unsigned cycles;
+      inst = u_mac.job_inst[job];
+      if (inst < 0 || u_mac.inst_llr_start[inst] == 0) continue;
+      llrs   = longint'(u_mac.desc1[job][23:0]);
+      cycles = u_mac.inst_llr_end[inst] - u_mac.inst_llr_start[inst] + 1;
+      total_llrs += llrs;
+      total_cycles += cycles;
+      $display("MEASURE intake job %0d: %0d LLRs in %0d cycles, %.2f LLRs per clock", job, llrs,
+               cycles, real'(llrs) / real'(cycles));
+      report_iteration(job, inst);
+    end
+    if (total_cycles == 0) begin
+      if (measure) note_error("intake rate not measured: no LLR packet was timed");
+      return;
+    end
+    rate = real'(total_llrs) / real'(total_cycles);
+    $display("MEASURE intake %s: %0d LLRs in %0d streaming cycles, %.2f LLRs per clock, target 64",
+             case_label, total_llrs, total_cycles, rate);
+    if (measure)
+      $display(
+          "TARGET intake %s %s %.2f LLRs per clock, target 64",
+          case_label,
+          rate >= 64.0 ? "MET" : "MISSED",
+          rate
+      );
+  endfunction
+
+  function automatic void report_iteration(int job, int inst);
+    logic [RES_W-1:0] trailer;
+    int blocks;
+    int iterations;
+    longint unsigned cycles;
+    real per_iteration;
+    real target;
+    if (!measure || !u_mac.circulants.exists(job)) return;
+    trailer = u_mac.rx_data[u_mac.inst_rx_first[inst]+u_mac.inst_rx_beats[inst]-1];
+    blocks = int'(trailer[39:32]);
+    iterations = int'(trailer[53:48]);
+    cycles = 64'(32'(u_mac.inst_decode_end[inst] - u_mac.inst_decode_start[inst]));
+    target = 1.1 * real'(u_mac.circulants[job]) + 16.0;
+    if (u_mac.iterations.exists(job)) begin
+      iterations = u_mac.iterations[job];
+      blocks = 1;
+    end else if (blocks != 1) begin
+      $display(
+          "TARGET iteration %s/job%0d MISSED not evaluated: %0d code blocks and no iteration total in meta.txt",
+          case_label, job, blocks);
+      return;
+    end
+    if (iterations == 0 || cycles == 0) begin
+      $display(
+          "TARGET iteration %s/job%0d MISSED not evaluated: %0d iterations in %0d decode cycles",
+          case_label, job, iterations, cycles);
+      return;
+    end
+    per_iteration = real'(cycles) / real'(blocks * iterations);
+    $display(
+        "MEASURE iteration job %0d: %0d decode cycles over %0d iterations, %.1f cycles each, %0d circulants, target %.1f",
+        job, cycles, blocks * iterations, per_iteration, u_mac.circulants[job], target);
+    $display("TARGET iteration %s/job%0d %s %.1f cycles per iteration, target %.1f", case_label,
+             job, per_iteration <= target ? "MET" : "MISSED", per_iteration, target);
+  endfunction
+
+  // Main sequence
+  initial begin
+    clear_errors();
+    if (!$value$plusargs("case=%s", case_dir)) case_dir = "";
+    case_label = case_dir;
+    void'($value$plusargs("label=%s", case_label));
+    seed = plusarg_int("seed", 1);
+    backpressure = plusarg_int("backpressure", 0);
+    latency = plusarg_int("latency", 200);
+    measure = plusarg_int("measure", 0) != 0;
+    reset_test = plusarg_int("reset_test", 0) != 0;
+    timeout = longint'(plusarg_int("timeout", 2000000));
+    rng = rng_seed(seed, 99);
+    $display(
+        "sx_tb_top: case %s, seed %0d, backpressure %0d%%, read latency %0d, measure %0d, reset test %0d",
+        case_dir, seed, backpressure, latency, measure, reset_test);
+    if (case_dir == "") begin
+      $display("FAIL unnamed no +case=DIR given");
+      $finish;
+    end
+
+    // Load the case and its faults
+    u_mac.load_case(case_dir);
+    write_faults = 0;
+    foreach (u_mac.fault_kind[i]) begin
+      if (u_mac.fault_kind[i] == "read") u_mem.add_read_fault(u_mac.fault_addr[i]);
+      else begin
+        u_mem.add_write_fault(u_mac.fault_addr[i]);
+        write_faults = 1;
+      end
+    end
+
+    // Measurement runs stall only the write channel
+    if (measure) begin
+      u_mac.serial = 1;
+      u_mac.u_llr.set_gap(0);
+      u_mac.u_res.set_stall(0);
+      u_mem.configure(latency, 0, plusarg_int("write_latency", 16), 0, 0);
+      u_mem.set_stalls(backpressure, backpressure, 0, 0, 0);
+    end
+
+    // Passes of the reset test: register limits, a run cut by reset, a full run
+    enter_reset(RESET_CYCLES);
+    for (int pass = reset_test ? 0 : 2; pass < 3; pass++) begin
+      leave_reset();
+      if (pass == 0) begin
+        check_registers();
+      end else begin
+        $display("[%0d] running %0d jobs", cycle, u_mac.desc0.size());
+        fork
+          u_mac.run();
+          if (pass == 1) stop_mid_traffic();
+        join
+      end
+      if (pass == 1) begin
+        if (u_mac.finished) note_error("reset test: the case ended before the reset point");
+        $display(
+            "[%0d] reset in mid-traffic: %0d LLR beats taken, %0d memory transfers outstanding, %0d result beats received",
+            cycle, u_mac.u_llr.beats_sent, u_mem.outstanding(), u_mac.u_res.beats_received);
+      end
+      if (pass < 2) begin
+        enter_reset(RESET_MIN + int'(draw(5)));
+        u_mem.clear_statistics();
+      end
+    end
+    $display("[%0d] all %0d jobs released", cycle, u_mac.released);
+    u_mac.memory_errors = u_mem.read_errors + u_mem.write_errors > 0;
+    u_mac.closing_checks();
+    if (u_mem.unwritten_beats > 0 && !write_faults)
+      note_error($sformatf(
+                 "%0d soft-buffer beats read that were never written", u_mem.unwritten_beats));
+    report_measurements();
+    repeat (4) @(posedge clk);
+    if (error_count > 0) finish_fail(first_error);
+    ended = 1;
+    print_statistics();
+    $display("PASS %s", case_label);
+    $finish;
+  end
+
+endmodule
