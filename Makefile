@@ -36,7 +36,8 @@ setup:
 lint:
 	@$(PYTHON) scripts/gen_regs.py --check
 	@$(PYTHON) scripts/lint.py --filelist $(RTL_F) --tops "$(LINT_TOPS)" \
-		--waivers rtl/lint/waivers.vlt --build $(BUILD)/lint
+		--waivers rtl/lint/waivers.vlt --unit-waivers rtl/lint/unit_waivers.vlt \
+		--build $(BUILD)/lint
 
 test:
 	@rm -rf $(RESULTS) && mkdir -p $(RESULTS)

@@ -9,7 +9,7 @@ import subprocess
 import sys
 
 SCRIPT = """
-read_slang -f {filelist} --top {top}
+read_slang -f {filelist} --top {top} --allow-toplevel-iface-ports
 hierarchy -top {top}
 proc
 flatten

@@ -6,6 +6,8 @@ import pathlib
 import subprocess
 import sys
 
+SHIPPED_TOPS = ("sx_ldpc_inline", "sx_ldpc_lookaside")
+
 
 def run(name, command, log):
     print(f"lint: {name}", flush=True)
@@ -23,6 +25,7 @@ def main():
     parser.add_argument("--filelist", required=True)
     parser.add_argument("--tops", required=True)
     parser.add_argument("--waivers", required=True)
+    parser.add_argument("--unit-waivers", required=True)
     parser.add_argument("--build", required=True)
     args = parser.parse_args()
 
@@ -35,16 +38,16 @@ def main():
 
     failures = 0
     for top in tops:
+        waivers = [args.waivers]
+        if top not in SHIPPED_TOPS:
+            waivers.append(args.unit_waivers)
         verilator = [
-            "verilator", "--lint-only", "-Wall", "--timing", args.waivers,
+            "verilator", "--lint-only", "-Wall", "--timing", *waivers,
             "-f", args.filelist, "--top-module", top,
         ]
         slang = [
-            "slang", "-f", args.filelist, "--top", top, "-Weverything",
-            "-Wno-unused-but-set-net", "-Wno-unused-net", "-Wno-unused-parameter",
-            "-Wno-unused-package-parameter", "-Wno-unused-package-typedef",
-            "-Wno-unused-port", "-Wno-unused-def", "-Wno-unused-import",
-            "-Wno-implicit-port-type-mismatch", "--error-limit=50",
+            "slang", "-f", args.filelist, "--top", top, "-Wextra", "-Werror",
+            "--error-limit=50", "--allow-toplevel-iface-ports",
         ]
         if not run(f"verilator {top}", verilator, build / f"verilator_{top}.log"):
             failures += 1

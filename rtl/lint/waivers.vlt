@@ -8,3 +8,14 @@ lint_off -rule UNUSEDPARAM -file "*_chk.sv"
 // The package and interfaces serve every unit; a single unit uses only part.
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/sx_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/gen/*"
+
+// FIFO count and ready outputs are left open where the unit's own credit
+// counter already bounds the FIFO; the checkers still assert no overflow.
+lint_off -rule PINCONNECTEMPTY -file "*rtl/intake/*" -match "*'count'"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/intake/*" -match "*'in_ready'"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/raterec/*" -match "*'count'"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/raterec/*" -match "*'in_ready'"
+
+// A unit's job port is named after the record it carries, which is also the
+// record's name inside sx_job_if.
+lint_off -rule VARHIDDEN -file "*" -match "*'job'*"

@@ -1,0 +1,1 @@
+rtl/intake/sx_llr_intake_chk.sv

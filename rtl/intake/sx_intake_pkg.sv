@@ -1,0 +1,80 @@
+// LLR intake types
+
+package sx_intake_pkg;
+
+  import sx_pkg::*;
+
+  // Beat and chunk geometry
+  localparam int LANE_SEL_W = $clog2(LLR_BEAT);
+  localparam int QM_MAX = 8;
+  localparam int SLOT_SEL_W = $clog2(QM_MAX);
+  localparam int RUN_COUNT_W = LANE_SEL_W + 1;
+  localparam int CHUNK_W = E_W - LANE_SEL_W;
+  localparam int CHUNK_BUFFERS = 2;
+  localparam int ROW_SEL_W = 3;
+
+  // Packets a job may have opened ahead of the splitter
+  localparam int PACKET_CREDIT_W = 2;
+
+  typedef logic [LLR_BUS_W-1:0] beat_data_t;
+  typedef logic [CHUNK_BUFFERS-1:0] buffer_mask_t;
+  typedef logic [PACKET_CREDIT_W-1:0] packet_credit_t;
+
+  typedef struct packed {
+    logic       last;
+    beat_data_t data;
+  } beat_t;
+
+  // Job fields the splitter uses
+  typedef struct packed {
+    handle_t               handle;
+    cb_t                   c;
+    logic [QM_W-1:0]       qm;
+    logic [E_W-1:0]        e_low;
+    logic [E_W-1:0]        e_high;
+    cb_t                   r_high;
+    logic [LANE_SEL_W-1:0] tail_low;
+    logic [LANE_SEL_W-1:0] tail_high;
+  } intake_job_t;
+
+  typedef struct packed {
+    logic        decode;
+    intake_job_t job;
+  } queued_job_t;
+
+  // Part of a beat that lands in one code block, written to at most two slots
+  typedef struct packed {
+    beat_data_t             data;
+    logic [LANE_SEL_W-1:0]  rotate;
+    logic                   first_buffer;
+    logic [SLOT_SEL_W-1:0]  first_slot;
+    logic [LANE_SEL_W-1:0]  first_lane;
+    logic [RUN_COUNT_W-1:0] first_end;
+    logic                   second;
+    logic                   second_buffer;
+    logic [SLOT_SEL_W-1:0]  second_slot;
+    logic [LANE_SEL_W-1:0]  second_end;
+  } segment_t;
+
+  // Chunk description handed to the emitter when the chunk is sealed
+  typedef struct packed {
+    cb_tag_t                tag;
+    logic [QM_W-1:0]        qm;
+    logic [CHUNK_W-1:0]     chunk;
+    logic [RUN_COUNT_W-1:0] count;
+    logic                   last;
+  } chunk_meta_t;
+
+  typedef chunk_meta_t [CHUNK_BUFFERS-1:0] chunk_metas_t;
+
+  // One row run as it leaves the unit
+  typedef struct packed {
+    cb_tag_t                        tag;
+    logic [ROW_SEL_W-1:0]           row;
+    logic [E_W-1:0]                 j_start;
+    logic [RUN_COUNT_W-1:0]         count;
+    logic [LLR_BEAT-1:0][LLR_W-1:0] llr;
+    logic                           last_of_cb;
+  } run_word_t;
+
+endpackage

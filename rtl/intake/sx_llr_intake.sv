@@ -1,0 +1,365 @@
+// LLR intake
+
+module sx_llr_intake
+  import sx_pkg::*;
+  import sx_intake_pkg::*;
+(
+    input logic                 clk,
+    input logic                 rst_n,
+          sx_axis_if.sink       llr_in,
+          sx_job_if.sink        job,
+          sx_run_if.source      runs,
+          sx_status_if.reporter status
+);
+
+  localparam logic [LLR_W-1:0] LLR_IN_MIN = 8'h80;
+  localparam int JOB_FIFO_DEPTH = 2;
+  localparam int BEAT_FIFO_DEPTH = 2;
+
+  typedef status.event_e status_event_e;
+
+  // The event enum lives in the status interface, so its code is cast here
+  localparam status_event_e JOB_ERRORS_EVENT = status_event_e'(1);
+
+  typedef enum logic [1:0] {
+    SPLIT_IDLE,
+    SPLIT_RUN,
+    SPLIT_PAD,
+    SPLIT_DRAIN
+  } split_state_e;
+
+  // Input side
+  beat_data_t                       beat_in;
+  logic                             beat_fifo_ready;
+  logic                             head_valid;
+  logic                             head_pop;
+  beat_t                            head;
+  packet_credit_t                   packet_credit;
+  logic                             packet_open;
+  logic                             job_push;
+  logic                             packet_end;
+  queued_job_t                      job_in;
+  logic                             job_head_valid;
+  logic                             job_head_pop;
+  queued_job_t                      job_head;
+
+  // Splitter state
+  split_state_e                     state;
+  intake_job_t                      current;
+  cb_t                              r;
+  logic                             last_cb;
+  logic           [        E_W-1:0] cb_left;
+  logic           [ LANE_SEL_W-1:0] tail;
+  logic           [    CHUNK_W-1:0] chunk;
+  logic           [ LANE_SEL_W-1:0] chunk_lane;
+  logic           [ SLOT_SEL_W-1:0] chunk_slot;
+  logic                             cur_buffer;
+  logic           [ LANE_SEL_W-1:0] beat_lane;
+
+  // Splitter step
+  logic           [RUN_COUNT_W-1:0] avail;
+  logic                             ends_cb;
+  logic           [RUN_COUNT_W-1:0] seg_len;
+  logic           [RUN_COUNT_W-1:0] end_pos;
+  logic                             fills_slot;
+  logic                             crosses;
+  logic                             last_slot;
+  logic                             next_touched;
+  logic                             seal_current;
+  logic                             seal_following;
+  logic                             beat_done;
+  logic                             job_done;
+  logic           [RUN_COUNT_W-1:0] last_count;
+  logic                             have_data;
+  logic                             permit;
+  logic                             fire;
+  logic                             next_high;
+  logic                             start_next;
+  logic                             short_event;
+  logic                             long_event;
+
+  // Chunk store side
+  segment_t                         segment;
+  buffer_mask_t                     seal;
+  chunk_metas_t                     seal_meta;
+  buffer_mask_t                     writable;
+  chunk_meta_t                      meta_current;
+  chunk_meta_t                      meta_following;
+  run_word_t                        run_word;
+
+  // Map -128 to -127
+  always_comb begin
+    for (int lane = 0; lane < LLR_BEAT; lane++) begin
+      if (llr_in.tdata[LLR_W*lane+:LLR_W] == LLR_IN_MIN) begin
+        beat_in[LLR_W*lane+:LLR_W] = LLR_MIN;
+      end else begin
+        beat_in[LLR_W*lane+:LLR_W] = llr_in.tdata[LLR_W*lane+:LLR_W];
+      end
+    end
+  end
+
+  // Accept beats only for packets whose job has arrived, and none in reset
+  assign packet_open   = (packet_credit != '0);
+  assign llr_in.tready = rst_n && packet_open && beat_fifo_ready;
+  assign packet_end    = llr_in.tvalid && llr_in.tready && llr_in.tlast;
+  assign job_push      = job.valid && job.ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      packet_credit <= '0;
+    end else begin
+      packet_credit <= packet_credit + PACKET_CREDIT_W'(job_push) - PACKET_CREDIT_W'(packet_end);
+    end
+  end
+
+  sx_fifo #(
+      .WIDTH($bits(beat_t)),
+      .DEPTH(BEAT_FIFO_DEPTH)
+  ) u_beat_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (llr_in.tvalid && packet_open),
+      .in_ready (beat_fifo_ready),
+      .in_data  ({llr_in.tlast, beat_in}),
+      .out_valid(head_valid),
+      .out_ready(head_pop),
+      .out_data (head),
+      .count    ()
+  );
+
+  // Queue the job fields the splitter needs
+  always_comb begin
+    job_in.decode        = job.decode;
+    job_in.job.handle    = job.job.handle;
+    job_in.job.c         = job.job.c;
+    job_in.job.qm        = job.job.desc.qm;
+    job_in.job.e_low     = job.job.e_low;
+    job_in.job.e_high    = job.job.e_high;
+    job_in.job.r_high    = job.job.r_high;
+    job_in.job.tail_low  = job.job.row_len_low[LANE_SEL_W-1:0];
+    job_in.job.tail_high = job.job.row_len_high[LANE_SEL_W-1:0];
+  end
+
+  sx_fifo #(
+      .WIDTH($bits(queued_job_t)),
+      .DEPTH(JOB_FIFO_DEPTH)
+  ) u_job_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (job.valid),
+      .in_ready (job.ready),
+      .in_data  (job_in),
+      .out_valid(job_head_valid),
+      .out_ready(job_head_pop),
+      .out_data (job_head),
+      .count    ()
+  );
+
+  // Size the next segment
+  assign avail = RUN_COUNT_W'(LLR_BEAT) - RUN_COUNT_W'(beat_lane);
+  assign ends_cb = (cb_left <= E_W'(avail));
+  assign seg_len = ends_cb ? RUN_COUNT_W'(cb_left) : avail;
+  assign end_pos = ends_cb ? RUN_COUNT_W'(chunk_lane) + RUN_COUNT_W'(cb_left) :
+      RUN_COUNT_W'(chunk_lane) + avail;
+  assign fills_slot = end_pos[LANE_SEL_W];
+  assign crosses = fills_slot && (end_pos[LANE_SEL_W-1:0] != '0);
+  assign last_slot = (chunk_slot == SLOT_SEL_W'(current.qm - 1'b1));
+  assign next_touched = crosses && last_slot;
+  assign seal_current = (last_slot && fills_slot) || (ends_cb && !next_touched);
+  assign seal_following = ends_cb && next_touched;
+  assign beat_done = !ends_cb || (RUN_COUNT_W'(cb_left) == avail);
+  assign job_done = ends_cb && last_cb;
+  assign last_count = (tail == '0) ? RUN_COUNT_W'(LLR_BEAT) : RUN_COUNT_W'(tail);
+  assign next_high = ((r + 1'b1) >= current.r_high);
+
+  // Write only into buffers the emitter has finished with
+  assign have_data = ((state == SPLIT_RUN) && head_valid) || (state == SPLIT_PAD);
+  assign permit = writable[cur_buffer] && (!next_touched || writable[!cur_buffer]);
+  assign fire = have_data && permit;
+
+  // Pick up the next job at the end of a packet
+  always_comb begin
+    start_next = 1'b0;
+    case (state)
+      SPLIT_IDLE:  start_next = 1'b1;
+      SPLIT_RUN:   start_next = fire && job_done && head.last;
+      SPLIT_PAD:   start_next = fire && job_done;
+      SPLIT_DRAIN: start_next = head_valid && head.last;
+      default:     start_next = 1'b0;
+    endcase
+  end
+
+  assign job_head_pop = start_next && job_head_valid;
+
+  always_comb begin
+    head_pop = 1'b0;
+    if (state == SPLIT_RUN) begin
+      head_pop = fire && (beat_done || job_done);
+    end else if (state == SPLIT_DRAIN) begin
+      head_pop = head_valid;
+    end
+  end
+
+  // Flag short and long packets
+  assign short_event = (state == SPLIT_RUN) && fire && !job_done && beat_done && head.last;
+  assign long_event  = (state == SPLIT_RUN) && fire && job_done && !head.last;
+
+  // Step through each packet
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= SPLIT_IDLE;
+    end else if (job_head_pop) begin
+      state <= job_head.decode ? SPLIT_RUN : SPLIT_DRAIN;
+    end else if (start_next) begin
+      state <= SPLIT_IDLE;
+    end else if (long_event) begin
+      state <= SPLIT_DRAIN;
+    end else if (short_event) begin
+      state <= SPLIT_PAD;
+    end
+  end
+
+  // Toggle the chunk buffer on every seal
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cur_buffer <= 1'b0;
+    end else if (fire) begin
+      cur_buffer <= cur_buffer ^ seal_current ^ seal_following;
+    end
+  end
+
+  // Hold the job fields
+  always_ff @(posedge clk) begin
+    if (job_head_pop) begin
+      current <= job_head.job;
+    end
+  end
+
+  // Advance through code blocks, chunks and beats
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      r          <= '0;
+      last_cb    <= 1'b0;
+      cb_left    <= '0;
+      tail       <= '0;
+      chunk      <= '0;
+      chunk_lane <= '0;
+      chunk_slot <= '0;
+      beat_lane  <= '0;
+    end else if (job_head_pop) begin
+      r          <= '0;
+      last_cb    <= (job_head.job.c == cb_t'(1));
+      cb_left    <= (job_head.job.r_high == '0) ? job_head.job.e_high : job_head.job.e_low;
+      tail       <= (job_head.job.r_high == '0) ? job_head.job.tail_high : job_head.job.tail_low;
+      chunk      <= '0;
+      chunk_lane <= '0;
+      chunk_slot <= '0;
+      beat_lane  <= '0;
+    end else if (fire) begin
+      if (ends_cb) begin
+        r          <= r + 1'b1;
+        last_cb    <= ((r + 1'b1) == (current.c - 1'b1));
+        cb_left    <= next_high ? current.e_high : current.e_low;
+        tail       <= next_high ? current.tail_high : current.tail_low;
+        chunk      <= '0;
+        chunk_lane <= '0;
+        chunk_slot <= '0;
+      end else begin
+        cb_left    <= cb_left - E_W'(seg_len);
+        chunk_lane <= end_pos[LANE_SEL_W-1:0];
+        if (fills_slot) begin
+          if (last_slot) begin
+            chunk_slot <= '0;
+            chunk      <= chunk + 1'b1;
+          end else begin
+            chunk_slot <= chunk_slot + 1'b1;
+          end
+        end
+      end
+      beat_lane <= beat_lane + seg_len[LANE_SEL_W-1:0];
+    end
+  end
+
+  // Describe the segment and the chunks it seals
+  always_comb begin
+    segment.data          = (state == SPLIT_PAD) ? '0 : head.data;
+    segment.rotate        = beat_lane - chunk_lane;
+    segment.first_buffer  = cur_buffer;
+    segment.first_slot    = chunk_slot;
+    segment.first_lane    = chunk_lane;
+    segment.first_end     = fills_slot ? RUN_COUNT_W'(LLR_BEAT) : end_pos;
+    segment.second        = crosses;
+    segment.second_buffer = last_slot ? !cur_buffer : cur_buffer;
+    segment.second_slot   = last_slot ? '0 : chunk_slot + 1'b1;
+    segment.second_end    = end_pos[LANE_SEL_W-1:0];
+  end
+
+  always_comb begin
+    meta_current.tag.handle  = current.handle;
+    meta_current.tag.r       = r;
+    meta_current.tag.last_cb = last_cb;
+    meta_current.qm          = current.qm;
+    meta_current.chunk       = chunk;
+    meta_current.count       = (ends_cb && !next_touched) ? last_count : RUN_COUNT_W'(LLR_BEAT);
+    meta_current.last        = ends_cb && !next_touched;
+
+    meta_following           = meta_current;
+    meta_following.chunk     = chunk + 1'b1;
+    meta_following.count     = last_count;
+    meta_following.last      = 1'b1;
+  end
+
+  always_comb begin
+    for (int buffer = 0; buffer < CHUNK_BUFFERS; buffer++) begin
+      if (cur_buffer == 1'(buffer)) begin
+        seal[buffer]      = fire && seal_current;
+        seal_meta[buffer] = meta_current;
+      end else begin
+        seal[buffer]      = fire && seal_following;
+        seal_meta[buffer] = meta_following;
+      end
+    end
+  end
+
+  sx_intake_chunks u_chunks (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .segment_valid(fire),
+      .segment      (segment),
+      .seal         (seal),
+      .seal_meta    (seal_meta),
+      .writable     (writable),
+      .run_valid    (runs.valid),
+      .run_ready    (runs.ready),
+      .run_word     (run_word)
+  );
+
+  assign runs.tag        = run_word.tag;
+  assign runs.row        = run_word.row;
+  assign runs.j_start    = run_word.j_start;
+  assign runs.count      = run_word.count;
+  assign runs.llr        = run_word.llr;
+  assign runs.last_of_cb = run_word.last_of_cb;
+
+  // Report packet length errors
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      status.valid <= 1'b0;
+    end else begin
+      status.valid <= short_event || long_event;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (short_event || long_event) begin
+      status.handle <= current.handle;
+      status.errors <= '{length_short: short_event, length_long: long_event, default: 1'b0};
+    end
+  end
+
+  assign status.kind       = JOB_ERRORS_EVENT;
+  assign status.r          = '0;
+  assign status.cb_ok      = 1'b0;
+  assign status.iterations = '0;
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/raterec/sx_rate_recovery_chk.sv

@@ -1,0 +1,127 @@
+// Rate recovery checker
+
+module sx_rate_recovery_chk
+  import sx_pkg::*;
+  import sx_raterec_pkg::*;
+(
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     run_valid,
+    input logic                     run_ready,
+    input logic    [           6:0] run_count,
+    input logic                     full_valid,
+    input logic                     full_ready,
+    input logic                     full_buffer,
+    input cb_tag_t                  full_tag,
+    input logic                     full_push,
+    input logic                     full_push_ready,
+    input logic                     rd_en,
+    input logic                     rd_buffer,
+    input logic                     release_valid,
+    input logic                     release_buffer,
+    input logic                     piece_valid,
+    input logic                     piece_buffer,
+    input logic                     write_valid,
+    input logic                     write_buffer,
+    input logic                     last_piece,
+    input logic                     at_limit,
+    input logic                     from_high,
+    input logic                     add_valid,
+    input logic    [IBUF_BANKS-1:0] from_write,
+    input logic    [IBUF_BANKS-1:0] from_written
+);
+
+  logic [IBUF_BUFFERS-1:0] handed;
+
+  // Track which buffers the combiner holds
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      handed <= '0;
+    end else begin
+      for (int buffer = 0; buffer < IBUF_BUFFERS; buffer++) begin
+        if (full_valid && full_ready && (full_buffer == 1'(buffer))) begin
+          handed[buffer] <= 1'b1;
+        end else if (release_valid && (release_buffer == 1'(buffer))) begin
+          handed[buffer] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Runs carry one to 64 LLRs
+  a_run_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      run_valid |-> (run_count != '0) && (run_count <= 7'(SB_POS_PER_BEAT)));
+
+  // The hand-over holds until taken
+  a_full_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      full_valid && !full_ready |=> full_valid && $stable(
+      full_buffer
+  ) && $stable(
+      full_tag
+  ));
+
+  // At most two code blocks wait for hand-over
+  a_full_room :
+  assert property (@(posedge clk) disable iff (!rst_n) full_push |-> full_push_ready);
+
+  // The combiner reads and releases only buffers it holds
+  a_read_handed :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_en |-> handed[rd_buffer]);
+
+  a_release_handed :
+  assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> handed[release_buffer]);
+
+  // Accumulation stays out of buffers the combiner holds
+  a_piece_not_handed :
+  assert property (@(posedge clk) disable iff (!rst_n) piece_valid |-> !handed[piece_buffer]);
+
+  a_write_not_handed :
+  assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> !handed[write_buffer]);
+
+  // Cover run splits and forwarding
+  c_run_split :
+  cover property (@(posedge clk) disable iff (!rst_n) piece_valid && !last_piece);
+
+  c_limit_from_low :
+  cover property (@(posedge clk) disable iff (!rst_n) piece_valid && at_limit && !from_high);
+
+  c_wrap_from_high :
+  cover property (@(posedge clk) disable iff (!rst_n) piece_valid && at_limit && from_high);
+
+  c_forward_write :
+  cover property (@(posedge clk) disable iff (!rst_n) add_valid && (from_write != '0));
+
+  c_forward_written :
+  cover property (@(posedge clk) disable iff (!rst_n) add_valid && (from_written != '0));
+
+endmodule
+
+bind sx_rate_recovery sx_rate_recovery_chk u_sx_rate_recovery_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .run_valid      (runs.valid),
+    .run_ready      (runs.ready),
+    .run_count      (runs.count),
+    .full_valid     (ibuf.full_valid),
+    .full_ready     (ibuf.full_ready),
+    .full_buffer    (ibuf.full_buffer),
+    .full_tag       (ibuf.full_tag),
+    .full_push      (done_valid),
+    .full_push_ready(u_full_fifo.in_ready),
+    .rd_en          (ibuf.rd_en),
+    .rd_buffer      (ibuf.rd_buffer),
+    .release_valid  (ibuf.release_valid),
+    .release_buffer (ibuf.release_buffer),
+    .piece_valid    (issue),
+    .piece_buffer   (fill_buffer),
+    .write_valid    (u_accum.w_valid),
+    .write_buffer   (u_accum.w_buffer),
+    .last_piece     (last_piece),
+    .at_limit       (reaches),
+    .from_high      (cur.high),
+    .add_valid      (u_accum.c_valid),
+    .from_write     (u_accum.c_from_w),
+    .from_written   (u_accum.c_from_w2)
+);

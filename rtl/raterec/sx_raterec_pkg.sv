@@ -1,0 +1,69 @@
+// Rate recovery types
+
+package sx_raterec_pkg;
+
+  import sx_pkg::*;
+
+  // Intake buffer geometry
+  localparam int IBUF_BUFFERS = 2;
+  localparam int IBUF_BANKS = 2;
+  localparam int IBUF_BANK_ADDR_W = IBUF_ADDR_W - 1;
+  localparam int LANE_SEL_W = $clog2(SB_POS_PER_BEAT);
+  localparam int RUN_COUNT_W = LANE_SEL_W + 1;
+  localparam int QM_MAX = 8;
+  localparam int ROW_SEL_W = 3;
+  localparam int E_SETS = 2;
+
+  typedef logic [SB_POS_PER_BEAT-1:0][LLR_W-1:0] word_t;
+  typedef logic [SB_POS_PER_BEAT-1:0] lane_mask_t;
+  typedef logic [IBUF_BANK_ADDR_W-1:0] bank_addr_t;
+  typedef logic [ROW_SEL_W-1:0] row_sel_t;
+  typedef logic [IBUF_BUFFERS-1:0] ibuf_mask_t;
+  typedef word_t [IBUF_BANKS-1:0] bank_words_t;
+
+  // Walk state of one row
+  typedef struct packed {
+    pos_t pos;
+    pos_t room;
+    logic high;
+  } walk_t;
+
+  // Job fields the setup uses
+  typedef struct packed {
+    cb_t             r_high;
+    pos_t            ncb;
+    pos_t            ncb_eff;
+    pos_t            k0;
+    logic [KP_W-1:0] kprime;
+    zc_t             zc;
+    logic [KP_W-1:0] filler;
+    logic [E_W-1:0]  row_len_low;
+    logic [E_W-1:0]  row_len_high;
+  } walk_job_t;
+
+  // Per-job walk parameters and the first position of every row
+  typedef struct packed {
+    cb_t                            r_high;
+    pos_t                           lim_low;
+    walk_t                          jump_low;
+    walk_t [E_SETS-1:0][QM_MAX-1:0] start;
+  } walk_ctx_t;
+
+  // Contiguous positions of one run, accumulated in one cycle
+  typedef struct packed {
+    logic                   buffer;
+    pos_t                   pos;
+    logic [RUN_COUNT_W-1:0] count;
+    logic [LANE_SEL_W-1:0]  offset;
+    word_t                  llr;
+    logic                   cb_end;
+    cb_tag_t                tag;
+  } piece_t;
+
+  // Hand-over record
+  typedef struct packed {
+    logic    buffer;
+    cb_tag_t tag;
+  } full_t;
+
+endpackage
