@@ -42,7 +42,14 @@ Working and tested:
 - the base-graph, lifting-size, CRC and layer-order tables, generated from
   py3gpp by `scripts/gen_tables.py` and `scripts/schedule.py`, and their ROM
   wrappers, read back entry by entry and compared with py3gpp (`make test`,
-  target `test-rom`).
+  target `test-rom`);
+- the LLR intake (`sx_llr_intake`: stream framing, code-block split with
+  unequal E, chunked de-interleaving for every Qm, short and long packets) and
+  rate recovery (`sx_rate_recovery`: filler skip, wrap at a truncated Ncb,
+  saturating accumulation in the specified order with forwarding, double
+  intake buffers), tested together against a Python model of the
+  specification and against py3gpp where nothing saturates (`make test`,
+  target `test-raterec`).
 
 ## Results
 
@@ -59,6 +66,11 @@ model figures, not yet measured on RTL.
 | 2/3 | 158 / 174.4 | 59 / 73.2 |
 | 0.9 | 83 / 102.9 | 40 / 55.6 |
 
+Intake rate of the LLR intake and rate recovery alone, from the first to the
+last accepted beat of a long job (`make test`, target `test-raterec`): 62.9
+to 63.4 LLRs a clock against the target of 64, depending on Qm. The combine
+pass is not included yet.
+
 ## Running
 
 ```
@@ -72,8 +84,12 @@ make lint elab test
 
 ## Known issues
 
-- Not built yet: every unit of the decoder (job front end, LLR intake, rate
-  recovery, HARQ combiner, LLR store, shift network, node-processor array,
+- Intake rate: the intake and rate recovery sustain 62.9 to 63.4 LLRs a clock
+  against 64 (`test-raterec`). A code block's partial last chunk costs Qm
+  cycles, a run across the filler start or the wrap costs one more cycle, and
+  the first job waits about 40 cycles for its row start positions.
+- Not built yet: the units of the decoder other than the intake and rate
+  recovery (job front end, HARQ combiner, LLR store, shift network, node-processor array,
   layer sequencer, CRC and output, online test and repair), the inline and
   lookaside tops, and the top-level testbench.
 - The lookaside variant's descriptor ring and completion formats are not
