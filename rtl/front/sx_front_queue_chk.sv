@@ -1,0 +1,79 @@
+// Job queue checker
+
+module sx_front_queue_chk
+  import sx_pkg::*;
+  import sx_front_pkg::*;
+(
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     push,
+    input handle_t                  tail,
+    input handle_t                  oldest,
+    input logic        [HANDLE_W:0] outstanding,
+    input logic                     free,
+    input logic        [  JOBS-1:0] in_use,
+    input logic                     calc_in_valid,
+    input logic                     calc_in_ready,
+    input job_t                     calc_in_job,
+    input logic                     record_write,
+    input job_t                     record,
+    input logic                     head_valid,
+    input logic                     head_ready,
+    input start_info_t              head,
+    input logic                     dispatch_valid,
+    input handle_t                  dispatch_handle
+);
+
+  handle_t next_record;
+  handle_t next_head;
+  handle_t next_dispatch;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      next_record   <= '0;
+      next_head     <= '0;
+      next_dispatch <= '0;
+    end else begin
+      if (record_write) next_record <= next_record + 1'b1;
+      if (head_valid && head_ready) next_head <= next_head + 1'b1;
+      if (dispatch_valid) next_dispatch <= next_dispatch + 1'b1;
+    end
+  end
+
+  // Occupancy stays within the ring
+  a_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) outstanding <= (HANDLE_W + 1)'(JOBS));
+
+  // Pushes take a free handle and frees release a used one
+  a_push_free_handle :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> !in_use[tail]);
+
+  a_free_used_handle :
+  assert property (@(posedge clk) disable iff (!rst_n) free |-> in_use[oldest]);
+
+  // Calculator input holds until taken
+  a_calc_in_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      calc_in_valid && !calc_in_ready |=> calc_in_valid && $stable(
+      calc_in_job
+  ));
+
+  // Records, head entries and dispatches keep handle order
+  a_record_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      record_write |-> record.handle == next_record);
+
+  a_head_order :
+  assert property (@(posedge clk) disable iff (!rst_n) head_valid |-> head.handle == next_head);
+
+  a_dispatch_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dispatch_valid |-> dispatch_handle == next_dispatch);
+
+  // Only jobs in the ring are dispatched
+  a_dispatch_in_use :
+  assert property (@(posedge clk) disable iff (!rst_n) dispatch_valid |-> in_use[dispatch_handle]);
+
+endmodule
+
+bind sx_front_queue sx_front_queue_chk u_sx_front_queue_chk (.*);
