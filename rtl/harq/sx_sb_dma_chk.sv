@@ -1,0 +1,127 @@
+// Soft-buffer DMA checker
+
+module sx_sb_dma_chk
+  import sx_pkg::*;
+  import sx_harq_pkg::*;
+(
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                                 arvalid,
+    input logic                                 arready,
+    input logic [                 AXI_ID_W-1:0] arid,
+    input logic [               AXI_ADDR_W-1:0] araddr,
+    input logic                                 awvalid,
+    input logic                                 awready,
+    input logic [               AXI_ADDR_W-1:0] awaddr,
+    input logic                                 wvalid,
+    input logic                                 wready,
+    input logic [               AXI_DATA_W-1:0] wdata,
+    input logic                                 wlast,
+    input logic                                 rvalid,
+    input logic                                 rready,
+    input logic [                 AXI_ID_W-1:0] rid,
+    input logic                                 bvalid,
+    input logic                                 bready,
+    input logic [             SB_READS_OUT-1:0] id_busy,
+    input logic [                   TRACKS-1:0] trk_valid,
+    input logic [                  TRACK_W-1:0] trk_head,
+    input logic [ $clog2(WRITES_OUT_MAX+1)-1:0] head_writes,
+    input logic [$clog2(SB_SLOT_BUFFERS+1)-1:0] ring_count,
+    input logic                                 walking,
+    input logic                                 burst_found,
+    input logic                                 head_pop,
+    input logic                                 head_valid,
+    input logic                                 rd_evt_push,
+    input logic                                 rd_evt_room,
+    input logic                                 wr_evt_push,
+    input logic                                 wr_evt_room
+);
+
+  // Nothing is offered or taken in reset
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !arvalid && !awvalid && !wvalid && !rready && !bready);
+
+  // Requests hold until taken
+  a_ar_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) arvalid && !arready |=> arvalid && $stable(
+      araddr
+  ) && $stable(
+      arid
+  ));
+
+  a_aw_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) awvalid && !awready |=> awvalid && $stable(
+      awaddr
+  ));
+
+  a_w_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) wvalid && !wready |=> wvalid && $stable(
+      wdata
+  ) && $stable(
+      wlast
+  ));
+
+  // Read data belongs to a read in flight
+  a_r_known_id :
+  assert property (@(posedge clk) disable iff (!rst_n) rvalid && rready |-> id_busy[rid]);
+
+  // Write responses belong to the oldest job with writes in flight
+  a_b_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bvalid && bready |-> trk_valid[trk_head] && (head_writes != '0));
+
+  // Slot buffers stay within the ring
+  a_ring_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) ring_count <= $bits(
+      ring_count
+  )'(SB_SLOT_BUFFERS));
+
+  // Every walked code block has a burst left to issue
+  a_walk_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) walking |-> burst_found);
+
+  a_pop_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) head_pop |-> head_valid);
+
+  // Error events always find room
+  a_rd_event_room :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_evt_push |-> rd_evt_room);
+
+  a_wr_event_room :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_evt_push |-> wr_evt_room);
+
+endmodule
+
+bind sx_sb_dma sx_sb_dma_chk u_sx_sb_dma_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .arvalid    (sb.arvalid),
+    .arready    (sb.arready),
+    .arid       (sb.arid),
+    .araddr     (sb.araddr),
+    .awvalid    (sb.awvalid),
+    .awready    (sb.awready),
+    .awaddr     (sb.awaddr),
+    .wvalid     (sb.wvalid),
+    .wready     (sb.wready),
+    .wdata      (sb.wdata),
+    .wlast      (sb.wlast),
+    .rvalid     (sb.rvalid),
+    .rready     (sb.rready),
+    .rid        (sb.rid),
+    .bvalid     (sb.bvalid),
+    .bready     (sb.bready),
+    .id_busy    (id_busy),
+    .trk_valid  (trk_valid),
+    .trk_head   (trk_head),
+    .head_writes(trk_writes[trk_head]),
+    .ring_count (ring_count),
+    .walking    (walk_state == WALK_ITEMS),
+    .burst_found(burst_found),
+    .head_pop   (head_pop),
+    .head_valid (head_valid),
+    .rd_evt_push(rd_evt_push),
+    .rd_evt_room(unused_rd_evt_in_ready),
+    .wr_evt_push(wr_evt_push),
+    .wr_evt_room(wr_evt_in_ready)
+);
