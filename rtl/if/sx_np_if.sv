@@ -5,34 +5,36 @@ interface sx_np_if
 ();
   // Phase 1, valid in the cycle the shifted column reaches the array
   // (read issue + BANK_LAT + SHIFT_STAGES)
-  logic                           p1_valid;
-  logic [1:0]                     p1_slot;
-  logic                           p1_first;
-  logic                           p1_last;
-  logic [DEG_W-1:0]               p1_index;
-  logic [ROW_W:0]                 p1_row;
-  logic [EDGE_W:0]                p1_edge;
-  logic [QRAM_ADDR_W-1:0]         p1_qaddr;
-  logic                           p1_iter0;
+  logic                   p1_valid;
+  logic [            1:0] p1_slot;
+  logic                   p1_first;
+  logic                   p1_last;
+  logic [      DEG_W-1:0] p1_index;
+  logic [        ROW_W:0] p1_row;
+  logic [       EDGE_W:0] p1_edge;
+  logic [QRAM_ADDR_W-1:0] p1_qaddr;
+  logic                   p1_iter0;
 
   // Phase 2, in write order
-  logic                           p2_valid;
-  logic [1:0]                     p2_slot;
-  logic                           p2_first;
-  logic                           p2_last;
-  logic [DEG_W-1:0]               p2_index;
-  logic [QRAM_ADDR_W-1:0]         p2_qaddr;
-  logic [BANK_ADDR_W-1:0]         p2_addr;
+  logic                   p2_valid;
+  logic [            1:0] p2_slot;
+  logic                   p2_first;
+  logic                   p2_last;
+  logic [      DEG_W-1:0] p2_index;
+  logic [QRAM_ADDR_W-1:0] p2_qaddr;
+  logic [BANK_ADDR_W-1:0] p2_addr;
+  // Read-only pass after the last iteration: report the layer, change nothing
+  logic                   p2_read_only;
 
   // Layer parameters
-  zc_t                            zc;
-  logic [OFFSET_W-1:0]            offset;
+  zc_t                    zc;
+  logic [   OFFSET_W-1:0] offset;
 
   // Per layer outcome, valid once after the layer's last phase 2 write
-  logic                           done_valid;
-  logic [1:0]                     done_slot;
-  logic                           parity_fail;
-  logic                           hard_changed;
+  logic                   done_valid;
+  logic [            1:0] done_slot;
+  logic                   parity_fail;
+  logic                   hard_changed;
 
   modport sequencer(
       output p1_valid,
@@ -51,6 +53,7 @@ interface sx_np_if
       output p2_index,
       output p2_qaddr,
       output p2_addr,
+      output p2_read_only,
       output zc,
       output offset,
       input done_valid,
@@ -76,6 +79,7 @@ interface sx_np_if
       input p2_index,
       input p2_qaddr,
       input p2_addr,
+      input p2_read_only,
       input zc,
       input offset,
       output done_valid,

@@ -1,0 +1,1 @@
+rtl/np/sx_np_array_chk.sv

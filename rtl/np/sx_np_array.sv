@@ -1,0 +1,509 @@
+// Node-processor array
+
+module sx_np_array
+  import sx_pkg::*;
+  import sx_np_pkg::*;
+(
+    input logic                   clk,
+    input logic                   rst_n,
+          sx_np_if.array          np,
+          sx_lanes_if.sink        lanes,
+          sx_bank_if.datapath_out bank,
+          sx_repair_if.user       repair,
+          sx_lane_test_if.dut     test
+);
+
+  localparam int CHECK_DEPTH = 2 * ROWS_MAX;
+  localparam int CHECK_ADDR_W = $clog2(CHECK_DEPTH);
+  localparam int CHECK_W = $bits(check_t);
+  localparam int SIGN_DEPTH = 2 * sx_bg_tables_pkg::EDGES_MAX;
+  localparam int EDGE_ADDR_W = EDGE_W + 1;
+  localparam int Q_WIDTH = LANES * WORD_W + EDGE_ADDR_W;
+  localparam int LANE_BITS = $clog2(GROUP_LANES);
+  localparam int TEST_DELAY = SHIFT_STAGES;
+  localparam int OFFSET_LOW = SHIFT_W - OFFSET_W;
+
+  // Lane mask
+  logic      [          GROUPS-1:0]               map_used;
+  logic      [          GROUPS-1:0][ GROUP_W-1:0] map_logical;
+  logic      [         GROUP_W-1:0]               map_groups;
+  logic      [          GROUPS-1:0]               used_q;
+  logic      [          GROUPS-1:0][ GROUP_W-1:0] logical_q;
+  zc_t                                            zc_eff_q;
+  logic      [           LANES-1:0]               mask_q;
+
+  // Group test beats, aligned with the shifted vectors
+  logic      [      TEST_DELAY-1:0]               valid_delay_q;
+  logic      [      TEST_DELAY-1:0][         1:0] op_delay_q;
+  logic      [      TEST_DELAY-1:0][ GROUP_W-1:0] group_delay_q;
+  logic      [      TEST_DELAY-1:0][OFFSET_W-1:0] offset_delay_q;
+  logic                                           test_beat;
+  np_op_e                                         test_op;
+  logic      [         GROUP_W-1:0]               test_group;
+  logic      [        OFFSET_W-1:0]               test_offset;
+  logic                                           test_column;
+  logic                                           test_write;
+  logic      [         INDEX_W-1:0]               test_index;
+  logic                                           run_q;
+  np_op_e                                         run_op_q;
+  logic      [         INDEX_W-1:0]               run_index_q;
+  logic                                           own_state_q;
+  logic      [                 1:0]               response_delay_q;
+  logic      [                 1:0][ GROUP_W-1:0] response_group_q;
+
+  // Arrival controls
+  logic                                           a_valid;
+  logic                                           a_first;
+  logic                                           a_iter0;
+  logic      [         INDEX_W-1:0]               a_index;
+  flight_t                                        a_slot;
+  logic      [        OFFSET_W-1:0]               a_offset;
+  result_e                                        a_result;
+  logic      [          GROUPS-1:0]               a_enable;
+  logic                                           check_read;
+  logic                                           sign_read;
+
+  // Update stage
+  logic                                           column_first_q;
+  logic                                           column_normal_q;
+  flight_t                                        column_slot_q;
+  logic      [     QRAM_ADDR_W-1:0]               column_qaddr_q;
+  logic      [     EDGE_ADDR_W-1:0]               column_edge_q;
+  logic      [     EDGE_ADDR_W-1:0]               last_edge_q;
+  logic      [    CHECK_ADDR_W-1:0]               row_q                [LAYERS_IN_FLIGHT];
+
+  // Write stages
+  q_source_e                                      c_source;
+  logic                                           c_follow;
+  logic      [         INDEX_W-1:0]               c_index;
+  flight_t                                        c_slot;
+  logic                                           write_q;
+  logic                                           write_first_q;
+  logic                                           write_last_q;
+  flight_t                                        write_slot_q;
+  logic      [     BANK_ADDR_W-1:0]               write_addr_q;
+  q_source_e                                      write_source_q;
+  logic      [     EDGE_ADDR_W-1:0]               write_edge;
+  logic                                           out_q;
+  logic                                           out_first_q;
+  logic                                           out_last_q;
+  flight_t                                        out_slot_q;
+  logic      [     BANK_ADDR_W-1:0]               out_addr_q;
+  logic                                           parity_fail_q;
+  logic      [LAYERS_IN_FLIGHT-1:0]               changed_q;
+  logic                                           changed_now;
+  logic                                           store_pending_q;
+  flight_t                                        store_pending_slot_q;
+  logic                                           store_request;
+  logic                                           store_write;
+  logic                                           write_keep_q;
+  logic                                           out_keep_q;
+  flight_t                                        store_slot;
+  logic                                           done_q;
+  flight_t                                        done_slot_q;
+  logic                                           done_parity_q;
+  logic                                           done_changed_q;
+
+  // RAM ports
+  logic      [           LANES-1:0][ CHECK_W-1:0] check_rd_data;
+  logic      [           LANES-1:0][ CHECK_W-1:0] check_wr_data;
+  logic      [           LANES-1:0]               sign_rd_data;
+  logic      [           LANES-1:0]               sign_wr_data;
+  logic      [         Q_WIDTH-1:0]               q_rd_data;
+  logic      [         Q_WIDTH-1:0]               q_wr_data;
+
+  // Lane connections
+  post_t                                          lane_column          [           LANES];
+  check_t                                         lane_stored          [           LANES];
+  logic      [           LANES-1:0]               lane_sign_old;
+  q_word_t                                        lane_q_word          [           LANES];
+  q_word_t                                        lane_q_ram           [           LANES];
+  logic      [           LANES-1:0]               lane_q_sign;
+  post_t                                          lane_result          [           LANES];
+  logic      [           LANES-1:0]               lane_flag;
+  check_t                                         lane_state           [           LANES];
+  logic      [           LANES-1:0]               lane_parity;
+
+  // Response
+  logic                                           response_valid_q;
+  logic      [     GROUP_LANES-1:0][  POST_W-1:0] response_data_q;
+  logic      [     GROUP_LANES-1:0]               response_flags_q;
+
+  // Decode the repair map into used groups and their logical order
+  always_comb begin
+    map_used = '0;
+    map_logical = '0;
+    map_groups  = (repair.mode == MODE_HALF) ? GROUP_W'(LOGICAL_GROUPS / 2) :
+        GROUP_W'(LOGICAL_GROUPS);
+    for (int q = 0; q < GROUPS; q++) begin
+      for (int g = 0; g < LOGICAL_GROUPS; g++) begin
+        if (GROUP_W'(g) < map_groups && repair.logical_to_physical[g] == GROUP_W'(q)) begin
+          map_used[q]    = 1'b1;
+          map_logical[q] = GROUP_W'(g);
+        end
+      end
+      if (!repair.group_enable[q]) begin
+        map_used[q] = 1'b0;
+      end
+      if (repair.mode == MODE_HALF && (repair.half_high ? q < HALF_HIGH_FIRST : q > HALF_LOW_LAST)) begin
+        map_used[q] = 1'b0;
+      end
+    end
+  end
+
+  // Mask the lanes that carry a check lane below Zc
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      used_q    <= '0;
+      logical_q <= '0;
+      zc_eff_q  <= '0;
+      mask_q    <= '0;
+    end else begin
+      used_q    <= map_used;
+      logical_q <= map_logical;
+      zc_eff_q  <= (repair.mode == MODE_HALF && np.zc > ZC_W'(ZC_HALF_MAX)) ? np.zc >> 1 : np.zc;
+      for (int p = 0; p < LANES; p++) begin
+        mask_q[p] <= used_q[p/GROUP_LANES] &&
+            {logical_q[p/GROUP_LANES], LANE_BITS'(p % GROUP_LANES)} < (GROUP_W + LANE_BITS)'(zc_eff_q);
+      end
+    end
+  end
+
+  // Delay group test beats by the shift network's stages
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid_delay_q <= '0;
+    end else begin
+      valid_delay_q <= {valid_delay_q[TEST_DELAY-2:0], test.active && test.valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    op_delay_q     <= {op_delay_q[TEST_DELAY-2:0], test.np_op};
+    group_delay_q  <= {group_delay_q[TEST_DELAY-2:0], test.group};
+    offset_delay_q <= {offset_delay_q[TEST_DELAY-2:0], test.rotate[SHIFT_W-1:OFFSET_LOW]};
+  end
+
+  assign test_beat   = valid_delay_q[TEST_DELAY-1];
+  assign test_op     = np_op_e'(op_delay_q[TEST_DELAY-1]);
+  assign test_group  = group_delay_q[TEST_DELAY-1];
+  assign test_offset = offset_delay_q[TEST_DELAY-1];
+  assign test_column = test_beat && (test_op == NP_FIRST || test_op == NP_NEXT);
+  assign test_write  = test_beat && test_op == NP_WRITE;
+
+  // Number the beats of a run of one operation as the edges of a layer
+  assign test_index  = (run_q && test_op == run_op_q) ? run_index_q + 1'b1 : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !test.active) begin
+      run_q       <= 1'b0;
+      run_op_q    <= NP_PASS;
+      run_index_q <= '0;
+      own_state_q <= 1'b0;
+    end else begin
+      own_state_q <= 1'b1;
+      if (test_beat) begin
+        run_q       <= 1'b1;
+        run_op_q    <= test_op;
+        run_index_q <= test_index;
+      end
+    end
+  end
+
+  // Merge phase 1 operations and test columns
+  always_comb begin
+    if (np.p1_valid) begin
+      a_valid  = 1'b1;
+      a_first  = np.p1_first;
+      a_iter0  = np.p1_iter0;
+      a_index  = np.p1_index;
+      a_slot   = np.p1_slot;
+      a_offset = np.offset;
+    end else begin
+      a_valid  = test_column;
+      a_first  = (test_index == '0);
+      a_iter0  = (test_op == NP_FIRST);
+      a_index  = test_index;
+      a_slot   = '0;
+      a_offset = test_offset;
+    end
+
+    a_result = RESULT_WRITE;
+    if (test_beat && test_op == NP_PASS) begin
+      a_result = RESULT_PASS;
+    end else if (test_column) begin
+      a_result = RESULT_COLUMN;
+    end
+
+    for (int q = 0; q < GROUPS; q++) begin
+      a_enable[q] = np.p1_valid || (test_group == GROUP_W'(q));
+    end
+  end
+
+  // Read the old check state with a layer's first column, and each edge's sign
+  assign check_read = np.p1_valid && np.p1_first && !np.p1_iter0;
+  assign sign_read  = np.p1_valid && !np.p1_iter0;
+
+  always_ff @(posedge clk) begin
+    if (np.p1_valid && np.p1_first) begin
+      row_q[np.p1_slot] <= np.p1_row;
+    end
+  end
+
+  // Track the column in the update stage
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      column_first_q  <= 1'b0;
+      column_normal_q <= 1'b0;
+    end else begin
+      column_first_q  <= a_valid && a_first;
+      column_normal_q <= np.p1_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    column_slot_q  <= a_slot;
+    column_qaddr_q <= np.p1_qaddr;
+    column_edge_q  <= np.p1_edge;
+    last_edge_q    <= column_edge_q;
+  end
+
+  // Find each phase 2 operation's Q: in the RAM, in the column written in
+  // this cycle, whose write the RAM does not return yet, or in the column
+  // arriving now, written in the next cycle
+  always_comb begin
+    c_source = Q_RAM;
+    if (test_write) begin
+      c_source = Q_TEST;
+    end else if (np.p1_valid && np.p1_slot == np.p2_slot && np.p1_qaddr == np.p2_qaddr) begin
+      c_source = Q_NOW;
+    end else if (column_normal_q && column_slot_q == np.p2_slot && column_qaddr_q == np.p2_qaddr) begin
+      c_source = Q_LAST;
+    end
+    c_follow = np.p2_valid && np.p1_valid && !np.p1_first && np.p1_slot == np.p2_slot;
+    c_index  = np.p2_valid ? np.p2_index : test_index;
+    c_slot   = np.p2_valid ? np.p2_slot : '0;
+  end
+
+  // Register the write stages
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_q   <= 1'b0;
+      out_q     <= 1'b0;
+      done_q    <= 1'b0;
+      changed_q <= '0;
+    end else begin
+      write_q <= np.p2_valid;
+      out_q   <= write_q;
+      done_q  <= out_q && out_last_q;
+      if (out_q) begin
+        changed_q[out_slot_q] <= (!out_first_q && changed_q[out_slot_q]) || changed_now;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    write_first_q  <= np.p2_first;
+    write_last_q   <= np.p2_last;
+    write_slot_q   <= np.p2_slot;
+    write_addr_q   <= np.p2_addr;
+    write_keep_q   <= np.p2_read_only;
+    out_keep_q     <= write_keep_q;
+    write_source_q <= c_source;
+    out_first_q    <= write_first_q;
+    out_last_q     <= write_last_q;
+    out_slot_q     <= write_slot_q;
+    out_addr_q     <= write_addr_q;
+  end
+
+  // Take the edge of the entry for the sign store
+  always_comb begin
+    case (write_source_q)
+      Q_NOW:   write_edge = column_edge_q;
+      Q_LAST:  write_edge = last_edge_q;
+      default: write_edge = q_rd_data[Q_WIDTH-1-:EDGE_ADDR_W];
+    endcase
+  end
+
+  // Reduce the layer's parity as its last write issues
+  always_ff @(posedge clk) begin
+    if (write_q && write_last_q) begin
+      parity_fail_q <= |(lane_parity & mask_q);
+    end
+  end
+
+  assign changed_now = |(lane_flag & mask_q);
+
+  // Report the layer after its last write
+  always_ff @(posedge clk) begin
+    done_slot_q    <= out_slot_q;
+    done_parity_q  <= parity_fail_q;
+    done_changed_q <= (!out_first_q && changed_q[out_slot_q]) || changed_now;
+  end
+
+  assign np.done_valid   = done_q;
+  assign np.done_slot    = done_slot_q;
+  assign np.parity_fail  = done_parity_q;
+  assign np.hard_changed = done_changed_q;
+
+  // Store the compressed state after the layer's last write issues. A read
+  // for a new layer takes the port first, and the write follows a cycle later.
+  assign store_request = write_q && write_last_q && !write_keep_q;
+  assign store_write   = store_pending_q || (store_request && !check_read);
+  assign store_slot    = store_pending_q ? store_pending_slot_q : write_slot_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      store_pending_q <= 1'b0;
+    end else begin
+      store_pending_q <= (store_request || store_pending_q) && check_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (store_request) begin
+      store_pending_slot_q <= write_slot_q;
+    end
+  end
+
+  // Check store
+  sx_ram_1rw #(
+      .DEPTH(CHECK_DEPTH),
+      .WIDTH(LANES * CHECK_W)
+  ) u_check_store (
+      .clk    (clk),
+      .en     (check_read || store_write),
+      .wr_en  (!check_read),
+      .addr   (check_read ? np.p1_row : row_q[store_slot]),
+      .wr_data(check_wr_data),
+      .rd_data(check_rd_data)
+  );
+
+  // Sign store
+  sx_ram_1r1w #(
+      .DEPTH(SIGN_DEPTH),
+      .WIDTH(LANES)
+  ) u_sign_store (
+      .clk    (clk),
+      .rd_en  (sign_read),
+      .rd_addr(np.p1_edge),
+      .rd_data(sign_rd_data),
+      .wr_en  (write_q && !write_keep_q),
+      .wr_addr(write_edge),
+      .wr_data(sign_wr_data)
+  );
+
+  // Q RAM, one entry per edge in flight
+  sx_ram_1r1w #(
+      .DEPTH(QRAM_DEPTH),
+      .WIDTH(Q_WIDTH)
+  ) u_q_ram (
+      .clk    (clk),
+      .rd_en  (np.p2_valid),
+      .rd_addr(np.p2_qaddr),
+      .rd_data(q_rd_data),
+      .wr_en  (column_normal_q),
+      .wr_addr(column_qaddr_q),
+      .wr_data(q_wr_data)
+  );
+
+  // Spread the RAM words over the lanes
+  always_comb begin
+    for (int p = 0; p < LANES; p++) begin
+      lane_column[p]   = lanes.data[p];
+      lane_stored[p]   = check_t'(check_rd_data[p]);
+      lane_sign_old[p] = column_normal_q && sign_rd_data[p];
+      lane_q_ram[p]    = q_rd_data[p*WORD_W+:WORD_W];
+    end
+  end
+
+  // Gather the lanes' RAM writes
+  always_comb begin
+    for (int p = 0; p < LANES; p++) begin
+      check_wr_data[p] = lane_state[p];
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < LANES; p++) begin
+      sign_wr_data[p] = lane_q_sign[p];
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < LANES; p++) begin
+      q_wr_data[p*WORD_W+:WORD_W] = lane_q_word[p];
+    end
+    q_wr_data[Q_WIDTH-1-:EDGE_ADDR_W] = column_edge_q;
+  end
+
+  // Groups
+  for (genvar q = 0; q < GROUPS; q++) begin : g_group
+    sx_np_group u_group (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .a_valid    (a_valid),
+        .a_enable   (a_enable[q]),
+        .a_first    (a_first),
+        .a_iter0    (a_iter0),
+        .a_fresh    (column_first_q),
+        .a_index    (a_index),
+        .a_slot     (a_slot),
+        .a_offset   (a_offset),
+        .a_result   (a_result),
+        .own_state  (own_state_q),
+        .column     (lane_column[q*GROUP_LANES:q*GROUP_LANES+GROUP_LANES-1]),
+        .stored     (lane_stored[q*GROUP_LANES:q*GROUP_LANES+GROUP_LANES-1]),
+        .sign_old   (lane_sign_old[q*GROUP_LANES+:GROUP_LANES]),
+        .q_word     (lane_q_word[q*GROUP_LANES:q*GROUP_LANES+GROUP_LANES-1]),
+        .c_source   (c_source),
+        .c_index    (c_index),
+        .c_slot     (c_slot),
+        .c_follow   (c_follow),
+        .q_ram      (lane_q_ram[q*GROUP_LANES:q*GROUP_LANES+GROUP_LANES-1]),
+        .q_sign     (lane_q_sign[q*GROUP_LANES+:GROUP_LANES]),
+        .result     (lane_result[q*GROUP_LANES:q*GROUP_LANES+GROUP_LANES-1]),
+        .flag       (lane_flag[q*GROUP_LANES+:GROUP_LANES]),
+        .store_slot (store_slot),
+        .store_state(lane_state[q*GROUP_LANES:q*GROUP_LANES+GROUP_LANES-1]),
+        .parity_slot(write_slot_q),
+        .parity     (lane_parity[q*GROUP_LANES+:GROUP_LANES])
+    );
+  end
+
+  // Write the posteriors back
+  always_comb begin
+    bank.wr_en   = out_q && !out_keep_q;
+    bank.wr_addr = out_addr_q;
+    for (int p = 0; p < LANES; p++) begin
+      bank.wr_data[p] = lane_result[p];
+    end
+  end
+
+  // Return the group under test's results
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      response_delay_q <= '0;
+      response_valid_q <= 1'b0;
+    end else begin
+      response_delay_q <= {response_delay_q[0], test_beat};
+      response_valid_q <= response_delay_q[1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    response_group_q <= {response_group_q[0], test_group};
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < GROUP_LANES; i++) begin
+      response_data_q[i]  <= lane_result[int'(response_group_q[1])*GROUP_LANES+i];
+      response_flags_q[i] <= lane_flag[int'(response_group_q[1])*GROUP_LANES+i];
+    end
+  end
+
+  assign test.resp_valid = response_valid_q;
+  assign test.resp_data  = response_data_q;
+  assign test.resp_flags = response_flags_q;
+
+endmodule

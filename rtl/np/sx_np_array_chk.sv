@@ -1,0 +1,163 @@
+// Node-processor array checker
+
+module sx_np_array_chk
+  import sx_pkg::*;
+(
+    input logic       clk,
+    input logic       rst_n,
+    input logic       p1_valid,
+    input logic [1:0] p1_slot,
+    input logic       p1_first,
+    input logic       p1_last,
+    input logic       p1_iter0,
+    input logic       p2_valid,
+    input logic [1:0] p2_slot,
+    input logic       p2_first,
+    input logic       p2_last,
+    input logic       lanes_valid,
+    input logic       done_valid,
+    input logic       test_active,
+    input logic       check_read,
+    input logic       store_request,
+    input logic       store_pending
+);
+
+  localparam int DEGREE_MIN = 3;
+  localparam int FLIGHTS = LAYERS_IN_FLIGHT;
+
+  logic               p1_open_q;
+  logic [        1:0] p1_slot_q;
+  int                 p1_count_q;
+  logic               p2_open_q;
+  logic [        1:0] p2_slot_q;
+  int                 p2_count_q;
+  logic [FLIGHTS-1:0] busy_q;
+  logic [FLIGHTS-1:0] read_done_q;
+  logic               iter0_q;
+  logic               block_start;
+
+  // A code block that ends on a zero syndrome abandons the speculative layers
+  // of the next iteration after their reads. The first read of iteration 0
+  // after any later-iteration read starts a new block and frees every slot.
+  assign block_start = p1_valid && p1_first && p1_iter0 && !iter0_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      iter0_q <= 1'b1;
+    end else if (p1_valid) begin
+      iter0_q <= p1_iter0;
+    end
+  end
+
+  // Follow each layer through its two phases
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      p1_open_q   <= 1'b0;
+      p2_open_q   <= 1'b0;
+      p1_count_q  <= 0;
+      p2_count_q  <= 0;
+      busy_q      <= '0;
+      read_done_q <= '0;
+    end else begin
+      if (block_start) begin
+        busy_q      <= '0;
+        read_done_q <= '0;
+      end
+      if (p1_valid) begin
+        p1_open_q  <= !p1_last;
+        p1_slot_q  <= p1_slot;
+        p1_count_q <= p1_first ? 1 : p1_count_q + 1;
+        if (p1_first) begin
+          busy_q[p1_slot] <= 1'b1;
+        end
+        if (p1_last) begin
+          read_done_q[p1_slot] <= 1'b1;
+        end
+      end
+      if (p2_valid) begin
+        p2_open_q  <= !p2_last;
+        p2_slot_q  <= p2_slot;
+        p2_count_q <= p2_first ? 1 : p2_count_q + 1;
+        if (p2_last) begin
+          busy_q[p2_slot]      <= 1'b0;
+          read_done_q[p2_slot] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  a_slot_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (p1_valid |-> int'(p1_slot) < FLIGHTS) and (p2_valid |-> int'(p2_slot) < FLIGHTS));
+
+  // A layer's reads, and its writes, come without another layer's in between
+  a_reads_together :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      p1_valid && !block_start |-> (p1_open_q ? (!p1_first && p1_slot == p1_slot_q) : p1_first));
+
+  a_writes_together :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      p2_valid |-> (p2_open_q ? (!p2_first && p2_slot == p2_slot_q) : p2_first));
+
+  // Rows have at least three edges
+  a_read_degree :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      p1_valid && p1_last |-> (p1_first ? 1 : p1_count_q + 1) >= DEGREE_MIN);
+
+  a_write_degree :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      p2_valid && p2_last |-> (p2_first ? 1 : p2_count_q + 1) >= DEGREE_MIN);
+
+  // A slot takes a new layer only after its last write issued, and writes
+  // only after its last read arrived
+  a_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      p1_valid && p1_first && !block_start |-> !busy_q[p1_slot]);
+
+  a_write_after_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      p2_valid |-> read_done_q[p2_slot] || (p1_valid && p1_last && p1_slot == p2_slot));
+
+  // The shifted column comes with its operation
+  a_column_with_read :
+  assert property (@(posedge clk) disable iff (!rst_n) p1_valid |-> lanes_valid);
+
+  // A layer reports three cycles after its last write issued
+  a_done_timing :
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> $past(
+      p2_valid && p2_last, 3
+  ));
+
+  a_done_follows :
+  assert property (@(posedge clk) disable iff (!rst_n) p2_valid && p2_last |-> ##3 done_valid);
+
+  // A delayed check store write always finds the port free a cycle later
+  a_store_not_lost :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(store_pending && (store_request || check_read)));
+
+  // Group tests run while the array is idle
+  a_test_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) test_active |-> !p1_valid && !p2_valid);
+
+endmodule
+
+bind sx_np_array sx_np_array_chk u_sx_np_array_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .p1_valid     (np.p1_valid),
+    .p1_slot      (np.p1_slot),
+    .p1_first     (np.p1_first),
+    .p1_last      (np.p1_last),
+    .p1_iter0     (np.p1_iter0),
+    .p2_valid     (np.p2_valid),
+    .p2_slot      (np.p2_slot),
+    .p2_first     (np.p2_first),
+    .p2_last      (np.p2_last),
+    .lanes_valid  (lanes.valid),
+    .done_valid   (np.done_valid),
+    .test_active  (test.active),
+    .check_read   (check_read),
+    .store_request(store_request),
+    .store_pending(store_pending_q)
+);

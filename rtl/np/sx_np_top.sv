@@ -1,0 +1,112 @@
+// Node-processor array with flat ports
+
+module sx_np_top
+  import sx_pkg::*;
+(
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    input  logic                                          p1_valid,
+    input  logic        [               1:0]              p1_slot,
+    input  logic                                          p1_first,
+    input  logic                                          p1_last,
+    input  logic        [         DEG_W-1:0]              p1_index,
+    input  logic        [           ROW_W:0]              p1_row,
+    input  logic        [          EDGE_W:0]              p1_edge,
+    input  logic        [   QRAM_ADDR_W-1:0]              p1_qaddr,
+    input  logic                                          p1_iter0,
+    input  logic                                          p2_valid,
+    input  logic        [               1:0]              p2_slot,
+    input  logic                                          p2_first,
+    input  logic                                          p2_last,
+    input  logic        [         DEG_W-1:0]              p2_index,
+    input  logic        [   QRAM_ADDR_W-1:0]              p2_qaddr,
+    input  logic        [   BANK_ADDR_W-1:0]              p2_addr,
+    input  logic                                          p2_read_only,
+    input  zc_t                                           zc,
+    input  logic        [      OFFSET_W-1:0]              offset,
+    output logic                                          done_valid,
+    output logic        [               1:0]              done_slot,
+    output logic                                          parity_fail,
+    output logic                                          hard_changed,
+    input  logic                                          lanes_valid,
+    input  logic        [         LANES-1:0][ POST_W-1:0] lanes_data,
+    output logic                                          wr_en,
+    output logic        [   BANK_ADDR_W-1:0]              wr_addr,
+    output logic        [         LANES-1:0][ POST_W-1:0] wr_data,
+    input  array_mode_e                                   repair_mode,
+    input  group_mask_t                                   repair_group_enable,
+    input  logic                                          repair_half_high,
+    input  logic        [LOGICAL_GROUPS-1:0][GROUP_W-1:0] repair_logical_to_physical,
+    input  logic                                          test_active,
+    input  logic        [       GROUP_W-1:0]              test_group,
+    input  logic                                          test_valid,
+    input  logic        [               1:0]              test_stage,
+    input  logic        [       SHIFT_W-1:0]              test_rotate,
+    input  logic        [   GROUP_LANES-1:0][ POST_W-1:0] test_data,
+    input  logic        [               1:0]              test_np_op,
+    output logic                                          resp_valid,
+    output logic        [   GROUP_LANES-1:0][ POST_W-1:0] resp_data,
+    output logic        [   GROUP_LANES-1:0]              resp_flags
+);
+
+  sx_np_if np_if ();
+  sx_lanes_if lanes_if ();
+  sx_bank_if bank_if ();
+  sx_repair_if repair_if ();
+  sx_lane_test_if test_if ();
+
+  // Connect the flat ports
+  assign np_if.p1_valid                = p1_valid;
+  assign np_if.p1_slot                 = p1_slot;
+  assign np_if.p1_first                = p1_first;
+  assign np_if.p1_last                 = p1_last;
+  assign np_if.p1_index                = p1_index;
+  assign np_if.p1_row                  = p1_row;
+  assign np_if.p1_edge                 = p1_edge;
+  assign np_if.p1_qaddr                = p1_qaddr;
+  assign np_if.p1_iter0                = p1_iter0;
+  assign np_if.p2_valid                = p2_valid;
+  assign np_if.p2_slot                 = p2_slot;
+  assign np_if.p2_first                = p2_first;
+  assign np_if.p2_last                 = p2_last;
+  assign np_if.p2_index                = p2_index;
+  assign np_if.p2_qaddr                = p2_qaddr;
+  assign np_if.p2_addr                 = p2_addr;
+  assign np_if.p2_read_only            = p2_read_only;
+  assign np_if.zc                      = zc;
+  assign np_if.offset                  = offset;
+  assign done_valid                    = np_if.done_valid;
+  assign done_slot                     = np_if.done_slot;
+  assign parity_fail                   = np_if.parity_fail;
+  assign hard_changed                  = np_if.hard_changed;
+  assign lanes_if.valid                = lanes_valid;
+  assign lanes_if.data                 = lanes_data;
+  assign wr_en                         = bank_if.wr_en;
+  assign wr_addr                       = bank_if.wr_addr;
+  assign wr_data                       = bank_if.wr_data;
+  assign repair_if.mode                = repair_mode;
+  assign repair_if.group_enable        = repair_group_enable;
+  assign repair_if.half_high           = repair_half_high;
+  assign repair_if.logical_to_physical = repair_logical_to_physical;
+  assign test_if.active                = test_active;
+  assign test_if.group                 = test_group;
+  assign test_if.valid                 = test_valid;
+  assign test_if.stage                 = test_stage;
+  assign test_if.rotate                = test_rotate;
+  assign test_if.data                  = test_data;
+  assign test_if.np_op                 = test_np_op;
+  assign resp_valid                    = test_if.resp_valid;
+  assign resp_data                     = test_if.resp_data;
+  assign resp_flags                    = test_if.resp_flags;
+
+  sx_np_array u_array (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .np    (np_if.array),
+      .lanes (lanes_if.sink),
+      .bank  (bank_if.datapath_out),
+      .repair(repair_if.user),
+      .test  (test_if.dut)
+  );
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/shift/sx_shift_network_chk.sv

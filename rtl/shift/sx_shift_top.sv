@@ -1,0 +1,68 @@
+// Shift network with flat ports
+
+module sx_shift_top
+  import sx_pkg::*;
+(
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    input  logic        [         LANES-1:0][ POST_W-1:0] bank_rd_data,
+    input  logic                                          shift_valid,
+    input  logic        [       SHIFT_W-1:0]              shift_rotate,
+    input  zc_t                                           shift_zc,
+    input  logic                                          shift_odd_pass,
+    input  array_mode_e                                   repair_mode,
+    input  group_mask_t                                   repair_group_enable,
+    input  logic                                          repair_half_high,
+    input  logic        [LOGICAL_GROUPS-1:0][GROUP_W-1:0] repair_logical_to_physical,
+    input  logic                                          test_active,
+    input  logic        [       GROUP_W-1:0]              test_group,
+    input  logic                                          test_valid,
+    input  logic        [               1:0]              test_stage,
+    input  logic        [       SHIFT_W-1:0]              test_rotate,
+    input  logic        [   GROUP_LANES-1:0][ POST_W-1:0] test_data,
+    output logic                                          lanes_valid,
+    output logic        [         LANES-1:0][ POST_W-1:0] lanes_data
+);
+
+  sx_bank_if bank_if ();
+  sx_shift_if shift_if ();
+  sx_repair_if repair_if ();
+  sx_lane_test_if test_if ();
+  sx_lanes_if lanes_if ();
+
+  // Connect the flat ports
+  assign bank_if.rd_data               = bank_rd_data;
+  assign shift_if.valid                = shift_valid;
+  assign shift_if.rotate               = shift_rotate;
+  assign shift_if.zc                   = shift_zc;
+  assign shift_if.odd_pass             = shift_odd_pass;
+  assign repair_if.mode                = repair_mode;
+  assign repair_if.group_enable        = repair_group_enable;
+  assign repair_if.half_high           = repair_half_high;
+  assign repair_if.logical_to_physical = repair_logical_to_physical;
+  assign test_if.active                = test_active;
+  assign test_if.group                 = test_group;
+  assign test_if.valid                 = test_valid;
+  assign test_if.stage                 = test_stage;
+  assign test_if.rotate                = test_rotate;
+  assign test_if.data                  = test_data;
+  assign lanes_valid                   = lanes_if.valid;
+  assign lanes_data                    = lanes_if.data;
+
+  // The node processors answer group tests, so nothing does here
+  assign test_if.np_op                 = '0;
+  assign test_if.resp_valid            = 1'b0;
+  assign test_if.resp_data             = '0;
+  assign test_if.resp_flags            = '0;
+
+  sx_shift_network u_network (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .bank  (bank_if.datapath_in),
+      .shift (shift_if.network),
+      .repair(repair_if.user),
+      .test  (test_if.dut),
+      .lanes (lanes_if.source)
+  );
+
+endmodule
