@@ -1,0 +1,392 @@
+Verification
+============
+
+Reference model
+---------------
+
+The expected results of every top-level test come from one transaction-level
+model of ``sx_ldpc_inline``, the Python package ``sxmodel`` in ``dv/model``.
+It was written from this repository's interface specification alone and
+follows it rule by rule: job descriptors and LLR packets go in, and result
+packets, status-table words and the HARQ soft-buffer state come out,
+bit-exact at the ports. Where the specification leaves a choice open, the
+model's reading is listed below, and a difference between the model and the
+RTL is settled by the specification.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``job.py``
+     - descriptor packing, transport-block arithmetic, E split, k0 and the
+       reject codes in their order of precedence
+   * - ``raterec.py``
+     - de-interleaving, the bit-selection walk with fillers, wrap and
+       truncated Ncb, accumulation in the specified order with saturation,
+       and coverage
+   * - ``harq.py``
+     - slot contexts with their pending entries, commit, abort, the
+       write-error and emptying rules, spans and soft-buffer addresses
+   * - ``decoder.py``
+     - the layered offset min-sum update with its syndrome, termination and
+       read-only pass, vectorized over lanes and over a batch of code blocks
+   * - ``crc.py``
+     - CRC16, CRC24A and CRC24B
+   * - ``block.py``
+     - the block at its ports: packets in, length errors, soft-buffer faults
+       as erasures and error flags, desegmentation, result packets and
+       status words
+   * - ``mac.py``
+     - what a MAC keeps of the result stream when epochs commit or abort
+   * - ``transmit.py``
+     - the transmit side used for stimulus: py3gpp coding, bit selection and
+       an AWGN channel
+
+Nothing from the standard is typed into the model. Lifting sizes and shift
+tables come from py3gpp, the CRC polynomials are read back from py3gpp's CRC
+encoder, and the k0 fractions are read back from py3gpp's rate matcher. The
+row order of an iteration comes from ``rtl/gen/sx_layer_order.json``, the same
+table as the decoder ROM. ``LAYER_ORDER_SOURCE`` in ``tables.py`` selects it,
+and setting it to ``None`` walks the rows in natural order. The model refuses
+to run when the table is selected but missing.
+
+``make test-model`` prints the time of the longest decode, a BG1 code block
+at Zc 384 with all 46 rows for 8 iterations.
+
+Epochs in the model
+~~~~~~~~~~~~~~~~~~~
+
+Epoch boundaries depend on timing, so by default the model runs each job in
+its own epoch and commits it before the next job starts. You can also pass it
+an epoch list, aborted epochs and cancelled jobs. For a job that meets its slot
+pending in its own epoch, the specification makes it read and write the
+pending half in place, which gives the same results as the commit in
+between. The exception is a write error: the data that a failed write leaves
+in memory is not specified, so a later job of that slot in the same epoch has
+no defined result. Every case with a write fault therefore sets EPOCH_JOBS
+to 1, which makes such a job wait for the commit, and the generator refuses
+a write fault with any other setting.
+
+Readings of the specification
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These points are not settled by the interface specification. The model
+takes the reading given here. No case depends on the first two: faults are
+placed on both halves, and the generator refuses a job whose two E values
+cover different columns.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Question
+     - Reading in the model
+   * - Which half does a slot with no committed half write?
+     - Half 0.
+   * - Is coverage kept per code block or per transmission?
+     - Per transmission: the union over the job's code blocks, which is the
+       coverage of the largest E. Every code block of a job has the same
+       active rows and spans.
+   * - What do the trailer and status words of a rejected or cancelled job
+       carry?
+     - C, the failed count, the iteration count, CB_OK and TB_OK are zero.
+       The errors field carries the packet-length flags.
+   * - Does a job rejected with HARQ_MISMATCH change the context?
+     - No.
+   * - Which Ncb limits the span of the half that a job reads?
+     - The job's own Ncb. A retransmission whose Ncb or K' differs from
+       those of the half it reads is left undefined: the generator refuses
+       such a case.
+   * - Is TB_OK tied to the code-block results?
+     - No. TB_OK is the CRC of the output bits alone, so a code block that
+       failed can still give TB_OK when its hard decisions pass the CRC (an
+       all-zero block always does).
+
+Cross-check with py3gpp
+-----------------------
+
+``make test-model`` checks the model against py3gpp 0.6.0, which is an
+independent implementation of the transmit side, of rate recovery and of a
+floating-point decoder. It prints one line per check, writes
+``test-model.txt`` to the results folder and closes with the pass and fail
+count. It takes about half a minute of CPU time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - What is compared
+   * - ``crc``
+     - The model's CRC16, CRC24A and CRC24B parity against ``nrCRCEncode``
+   * - ``segmentation``
+     - C, K', Zc, K and F against py3gpp's code-block segmentation for 516
+       sizes on both base graphs
+   * - ``recover_*``
+     - For 26 transport blocks over both base graphs (every lifting-size set,
+       odd Zc, Zc 2 on BG1, C up to 3), chains of one to three
+       transmissions on one slot cycling through every rv, Qm and Nl. The
+       model's bit selection must equal ``nrRateMatchLDPC`` bit for bit and
+       its filler positions must equal py3gpp's. The stored buffer after the
+       chain must equal the sum of ``nrRateRecoverLDPC`` over the chain at
+       every non-filler position, with LLRs small enough that nothing
+       saturates, and hold +127 wherever py3gpp holds infinity.
+   * - ``saturate_*``
+     - The same with full-range LLRs. Where every LLR that reaches a position
+       has one sign, the stored value must equal py3gpp's sum clipped to
+       127.
+   * - ``dr1_*``
+     - The design-review points: a run across the filler start at A = 16136,
+       E = 2 Ncb' with Qm 2, Zc 2 and Zc 36
+   * - ``lbrm_*``
+     - Truncated Ncb inside the filler range, just past it and with a wrap.
+       py3gpp has no limited-buffer path, so these compare against its
+       internal ``_rateRecover`` given the model's Ncb and k0. They check
+       the walk, the fillers and the wrap, not Ncb or k0 themselves.
+   * - ``decode_*``
+     - Noiseless and mildly noisy codewords from py3gpp's encoder decode to
+       the transmitted bits with every CRC passing
+   * - ``bit_exact_*``
+     - The vectorized decoder against a lane-by-lane rendering of the layer
+       update, the syndrome rule, termination and the read-only pass, over
+       noisy blocks that pass and fail
+   * - ``harq_rules``, ``soft_buffer_faults``, ``abort_resubmit``
+     - The context rules, read erasures and the no-flip rule, and that an
+       abort followed by resubmission leaves the results and soft buffers
+       of a run without the abort
+   * - ``result_packet``
+     - Header, payload and trailer fields, length errors and status words
+   * - ``committed_cases``
+     - The suites under ``dv/tests/cases`` are exactly what the generator
+       writes today
+
+py3gpp 0.6.0 needs these workarounds, and you should keep them in mind when
+you read its results:
+
+- ``nrLDPCEncode`` picks the shift-table set from K / Kb, which on BG2 with
+  Zc up to 64 is not the set of Zc. It then fails or encodes another code.
+  ``transmit.ldpc_encode`` calls py3gpp's own encoder routine with the set of
+  Zc for those sizes.
+- ``nrRateRecoverLDPC`` fails when E is a multiple of Ncb' of two or more.
+  Such code blocks are recovered one full cycle at a time by its
+  ``_rateRecover``, after the model's de-interleaving.
+- ``nrRateRecoverLDPC`` chooses the base graph from A and a code rate. The
+  check replaces that choice with the job's base graph.
+- ``nrRateMatchLDPC`` supports one layer only. With more layers it is called
+  per code block with the model's E, and the E split is checked on the
+  recovery side, which supports layers.
+
+Fixed-point loss
+----------------
+
+``make fxloss`` measures the SNR at which the model reaches 10 % BLER and the
+SNR at which py3gpp's ``nrLDPCDecode`` does, each with 8 iterations, on six
+configurations with lifting sizes up to 104. It runs outside CI and writes
+``fxloss/report.txt`` in the build folder. The target is that the model needs
+at most 0.25 dB more.
+
+The channel is AWGN with BPSK-equivalent bits: y = 1 - 2c + n with noise
+variance 1 / (2 Es/N0), and the natural LLR is 2y / sigma^2. The model gets
+the LLR times 2, rounded and saturated to [-127, 127], so one LSB is 0.5, and
+decodes with OFFSET 1 (the reset value, 0.5 in natural units). py3gpp gets
+the natural LLRs in floating point through ``nrRateRecoverLDPC``, with its
+infinite fillers replaced by 10^4, and decodes with its default algorithm,
+which in 0.6.0 is layered min-sum with no offset or scaling. The scale and
+the offset were picked with a 300-block sweep of eight pairs of scale (1, 2
+or 4) and offset (0 to 3) at two SNRs on five of these same configurations,
+so the measurement is not independent of that choice. Both decoders see the same
+transport blocks and noise. A block is in error when its A decoded bits
+differ from the transmitted ones. Each crossing is first located with 100
+blocks per point on a 0.2 dB grid, then measured with 1,000 blocks at the two
+grid points around it and interpolated in log BLER.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Configuration
+     - Base graph
+     - Zc
+     - A
+     - E
+     - Qm
+   * - ``bg1_zc104_r1/3``
+     - 1
+     - 104
+     - 2097
+     - 6340
+     - 2
+   * - ``bg1_zc64_r1/2``
+     - 1
+     - 64
+     - 1329
+     - 2692
+     - 4
+   * - ``bg1_zc36_r8/9``
+     - 1
+     - 36
+     - 741
+     - 852
+     - 2
+   * - ``bg2_zc104_r1/5``
+     - 2
+     - 104
+     - 945
+     - 4806
+     - 2
+   * - ``bg2_zc52_r1/2``
+     - 2
+     - 52
+     - 369
+     - 774
+     - 6
+   * - ``bg2_zc20_r2/3``
+     - 2
+     - 20
+     - 93
+     - 164
+     - 2
+
+The last runs of ``make fxloss`` (default algorithm) and of ``make fxloss
+FXLOSS_ARGS='--algorithm "Normalized min-sum"'`` (scaling 0.75) measured the
+following SNR at 10 % BLER, in dB. Both meet the target on all six
+configurations. py3gpp's default algorithm has no correction of the min-sum
+magnitudes, so the comparison with it is a lenient one, and the normalized
+decoder is the closer reference.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Configuration
+     - Model
+     - py3gpp default
+     - Model minus default
+     - py3gpp normalized
+     - Model minus normalized
+   * - ``bg1_zc104_r1/3``
+     - -3.74
+     - -2.53
+     - -1.21
+     - -3.46
+     - -0.27
+   * - ``bg1_zc64_r1/2``
+     - -1.44
+     - -0.48
+     - -0.96
+     - -1.19
+     - -0.25
+   * - ``bg1_zc36_r8/9``
+     - 3.64
+     - 3.86
+     - -0.22
+     - 3.62
+     - +0.03
+   * - ``bg2_zc104_r1/5``
+     - -6.01
+     - -4.93
+     - -1.08
+     - -5.79
+     - -0.22
+   * - ``bg2_zc52_r1/2``
+     - -1.18
+     - -0.67
+     - -0.50
+     - -1.13
+     - -0.04
+   * - ``bg2_zc20_r2/3``
+     - 1.13
+     - 1.34
+     - -0.21
+     - 1.17
+     - -0.04
+
+The two runs took 55 and 31 minutes on 8 cores that other builds were also
+using (96 and 90 CPU-minutes).
+
+Test cases
+----------
+
+A top-level case is a directory of text files that the testbench loads. The
+cases are written by ``dv/model/gen_cases.py``::
+
+  python3 dv/model/gen_cases.py --out DIR --suite NAME
+
+which writes every case of suite ``NAME`` to ``DIR/NAME/CASE/`` (``--suite
+all`` writes every suite). ``make cases`` writes them to ``build/cases``.
+The ``smoke`` and ``review`` suites are committed under ``dv/tests/cases``,
+and ``make test-model`` fails when they differ from what the generator
+writes. Regenerate them after any change to the model or the layer-order
+table.
+
+Each case starts from reset. Handles are the job's index modulo 32, and the
+testbench must retry a push refused because the queue is full.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Format
+   * - ``config.txt``
+     - Register writes to apply after reset, before the first push, one per
+       line as ``<address hex> <data hex>``. The last write sets
+       CTRL.ENABLE.
+   * - ``jobs.txt``
+     - One line per job in push order, ``<desc0> <desc1> <desc2> <desc3>`` in
+       hex. TAG is the job's index in the case.
+   * - ``llr.hex``
+     - The LLR packets of every job in job order, one line per 512-bit beat
+       as ``<tlast> <128 hex digits>``, beat bit 511 first, so LLR 0 of the
+       beat is the last two digits. Short and long packets have fewer or
+       more beats than ceil(G / 64).
+   * - ``expected.hex``
+     - The result packets that the MAC finally keeps, in job order, one line
+       per 256-bit beat as ``<tlast> <64 hex digits>``, bit 255 first. The
+       epoch fields (header word 0 bits 23:16 and trailer word 7) are zero,
+       so the testbench must clear them before comparing. Commit and abort
+       messages are not listed.
+   * - ``faults.txt``
+     - Optional. Soft-buffer faults for the memory model, one per line as
+       ``read <address hex> slverr`` or ``write <address hex> slverr``. A
+       fault applies to every access of that direction to the 1 KiB burst
+       at the address, for the whole case.
+   * - ``meta.txt``
+     - For each job a line ``job N: ...`` with its settings, derived
+       parameters, active rows and expected outcome in words, for the test
+       log. Decoded jobs add ``job N circulants K`` (non-null circulants of
+       the active rows), ``job N iterations K`` (iterations summed over the
+       code blocks) and ``job N passes K`` (code blocks that ran the
+       read-only pass) for the iteration-time measurement.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Suite
+     - Cases
+   * - ``smoke``
+     - BG2 at full width, Zc 36 and 384, rv 0, new data, noiseless and noisy
+   * - ``bg2``
+     - Every lifting-size set with odd Zc and Zc 384, every rv combined on one
+       and on several slots, limited buffer with Ncb inside the filler range
+       and rv3 wrapping, every Qm with one to four layers and unequal E,
+       back-to-back jobs changing every setting, short and long packets,
+       every reject code that the descriptor can trigger, and the DR-1
+       corners
+   * - ``bg1``
+     - The same on BG1, with Zc 2, the DR-1 transport block (A = 16136,
+       fillers [7336, 7680)) and back-to-back base-graph switches
+   * - ``harq_errors``
+     - A read SLVERR in mid-job that repeats on every later read, write
+       errors on a retransmission and on new data, and HARQ mismatches of
+       Zc, C and base graph
+   * - ``review``
+     - BG1 Zc 384 rv3 with E = 14,000 and active rows 0 to 6 and 36 to 45, a
+       block that passes only through the read-only pass after its last
+       allowed iteration (noise-free with one iteration, and noisy), and new
+       data with a write error followed by its rv2 retransmission on a slot
+       that held an older block, which decodes from its own LLRs
+
+The channel of each job is noiseless or AWGN at a margin over the BPSK
+capacity limit of its code rate, chosen so that every graph suite has jobs
+that take several iterations and jobs whose CRC fails. The generator checks
+the property that each case was built for (a reject code, an error flag, the
+half a job read, the active rows) and stops if the model disagrees.
+NO_LIFTING has no case: with the segmentation rule every K' fits a lifting
+size, so no descriptor reaches it.

@@ -1,0 +1,644 @@
+#!/usr/bin/env python3
+# Top-level test cases from the reference model
+
+import argparse
+import math
+import shutil
+import sys
+from dataclasses import dataclass, field
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+from sxmodel import (  # noqa: E402
+    Block,
+    Config,
+    Job,
+    derive,
+    harq,
+    pack_descriptor,
+    raterec,
+    tables,
+    transmit,
+)
+from sxmodel.block import Faults  # noqa: E402
+from sxmodel.job import REJ_NONE, REJECT_NAMES, tbs_for, valid_tbs  # noqa: E402
+
+SEED = 5412
+
+# Channel margins over the BPSK capacity limit of the job's code rate, in dB
+MARGINS = {"mild": 4.0, "noisy": 2.5, "hard": 1.5, "fail": -1.0}
+
+
+@dataclass
+class Transport:
+    bits: np.ndarray
+    coded: np.ndarray
+
+
+@dataclass
+class Entry:
+    job: Job
+    packet: np.ndarray
+    channel: str
+    note: str
+
+
+@dataclass
+class Case:
+    """One case directory: configuration, jobs, packets and faults."""
+
+    name: str
+    seed: int
+    config: Config = field(default_factory=Config)
+    faults: Faults = field(default_factory=Faults)
+    entries: list = field(default_factory=list)
+    transports: dict = field(default_factory=dict)
+    checks: list = field(default_factory=list)
+
+    def __post_init__(self):
+        self.rng = np.random.default_rng(self.seed)
+
+    # Jobs
+    def add(
+        self,
+        tb,
+        a,
+        bg=2,
+        rv=0,
+        new_data=True,
+        qm=2,
+        nl=1,
+        rate=0.5,
+        extra=0,
+        lbrm=False,
+        tbs_lbrm=0,
+        slot=0,
+        max_iter=0,
+        channel="mild",
+        beats=0,
+        g=None,
+        llrs=None,
+        note="",
+    ):
+        """Queue a decodable job. rate sets E near K' / rate unless g is given."""
+        job = Job(
+            tbs=a,
+            bg=bg,
+            rv=rv,
+            new_data=new_data,
+            lbrm=lbrm,
+            tbs_lbrm=tbs_lbrm,
+            qm=qm,
+            nl=nl,
+            slot=slot,
+            max_iter=max_iter,
+            tag=len(self.entries),
+        )
+        step = qm * nl
+        sizing = derive(Job(tbs=a, bg=bg, g=step << 20, qm=qm, nl=nl, lbrm=lbrm, tbs_lbrm=tbs_lbrm))
+        if g is None:
+            per_block = max(1, math.ceil(sizing.k_prime / rate / step))
+            g = (per_block * sizing.c + extra) * step
+        job.g = g
+        params = derive(job, self.config.offset, self.config.default_iter)
+        if params.reject != REJ_NONE:
+            raise ValueError(f"{self.name}: job {len(self.entries)} rejected ({REJECT_NAMES[params.reject]})")
+
+        # Transport block, shared by the transmissions of one key
+        if tb not in self.transports:
+            bits = transmit.transport_block(a, self.rng)
+            coded, _ = transmit.encode(bits, params)
+            self.transports[tb] = Transport(bits, coded)
+        transport = self.transports[tb]
+        if llrs is None:
+            f_bits = transmit.select(transport.coded, params, qm)
+            llrs = self.channel_llrs(f_bits, params, channel)
+        packet = transmit.packet(llrs, len(transmit.packet(llrs)) + beats, self.rng)
+        self.entries.append(Entry(job, packet, channel, note))
+        return len(self.entries) - 1
+
+    def add_raw(self, job, note, beats=0):
+        """Queue a job as given, with random LLRs (for rejected jobs)."""
+        job.tag = len(self.entries)
+        count = max(job.g, 1)
+        llrs = self.rng.integers(-128, 128, count)
+        packet = transmit.packet(llrs, len(transmit.packet(llrs)) + beats, self.rng)
+        self.entries.append(Entry(job, packet, "random", note))
+        return len(self.entries) - 1
+
+    def channel_llrs(self, f_bits, params, channel):
+        if channel == "clean":
+            return transmit.noiseless_llrs(f_bits, 24)
+        if channel == "random":
+            return self.rng.integers(-128, 128, len(f_bits))
+        rate = min(params.k_prime / min(params.e), 0.95)
+        limit = 10 * math.log10((2 ** (2 * rate) - 1) / 2)
+        return transmit.awgn_llrs(f_bits, limit + MARGINS[channel], self.rng)
+
+    # Faults on both halves, so the outcome does not depend on which half a slot writes
+    def fault(self, kind, slot, cb, burst):
+        layout = self.config.layout()
+        for half in (0, 1):
+            address = layout.address(slot, half, cb, burst * harq.BURST_BYTES)
+            getattr(self.faults, kind).add(address)
+
+    def expect(self, index, description, predicate):
+        self.checks.append((index, description, predicate))
+
+    # Output
+    def run(self):
+        block = Block(self.config, self.faults)
+        jobs = [entry.job for entry in self.entries]
+        packets = [entry.packet for entry in self.entries]
+        return block.run(jobs, packets)
+
+    def write(self, directory, quiet=False):
+        if self.faults.write and self.config.epoch_jobs != 1:
+            raise RuntimeError(f"{self.name}: write faults need EPOCH_JOBS 1")
+        results = self.run()
+        for result in results:
+            if result.unspecified:
+                raise RuntimeError(f"{self.name}: job {result.index} {result.unspecified}")
+            if result.decoded and split_coverage(result.params):
+                raise RuntimeError(f"{self.name}: job {result.index} covers other columns per E")
+        for index, description, predicate in self.checks:
+            if not predicate(results[index]):
+                raise RuntimeError(f"{self.name}: job {index} does not {description}")
+        directory.mkdir(parents=True, exist_ok=True)
+
+        lines = [f"{address:03x} {data:08x}" for address, data in self.config.register_writes()]
+        (directory / "config.txt").write_text("\n".join(lines) + "\n")
+
+        jobs = [" ".join(f"{w:08x}" for w in pack_descriptor(entry.job)) for entry in self.entries]
+        (directory / "jobs.txt").write_text("\n".join(jobs) + "\n")
+
+        llr_lines = []
+        for entry in self.entries:
+            for number, beat in enumerate(entry.packet):
+                data = bytes(int(v) & 0xFF for v in beat[::-1]).hex()
+                llr_lines.append(f"{int(number == len(entry.packet) - 1)} {data}")
+        (directory / "llr.hex").write_text("\n".join(llr_lines) + "\n")
+
+        expected = []
+        for result in results:
+            expected += [f"{last} {value:064x}" for last, value in result.packet()]
+        (directory / "expected.hex").write_text("\n".join(expected) + "\n")
+
+        fault_lines = self.faults.lines()
+        if fault_lines:
+            (directory / "faults.txt").write_text("\n".join(fault_lines) + "\n")
+
+        meta = []
+        for entry, result in zip(self.entries, results):
+            meta.append(describe(entry, result))
+            if result.decoded:
+                meta.append(f"job {result.index} circulants {result.circulants}")
+                meta.append(f"job {result.index} iterations {sum(result.iterations)}")
+                meta.append(f"job {result.index} passes {result.read_only_passes}")
+        (directory / "meta.txt").write_text("\n".join(meta) + "\n")
+        if not quiet:
+            decoded = [r for r in results if r.decoded]
+            several = sum(r.max_iterations >= 4 for r in decoded)
+            failing = sum(r.failed > 0 for r in decoded)
+            print(
+                f"gen_cases: {directory.parent.name}/{self.name}: {len(results)} jobs, "
+                f"{len(expected)} result beats, {several} with 4 or more iterations, "
+                f"{failing} with a failing code block",
+                flush=True,
+            )
+        return results
+
+
+def split_coverage(params):
+    """True when the two E values of a job cover different columns.
+
+    The specification does not say whether coverage is kept per code block
+    or per transmission, so no case may depend on it.
+    """
+    masks = [raterec.covered_columns(params, count) for count in sorted(set(params.e))]
+    return any((mask != masks[0]).any() for mask in masks[1:])
+
+
+def describe(entry, result):
+    job = entry.job
+    words = [f"job {result.index}: tag {job.tag} handle {result.handle}"]
+    words.append(f"BG{job.bg} A {job.tbs} G {job.g} Qm {job.qm} Nl {job.nl} rv{job.rv}")
+    words.append("new data" if job.new_data else "retransmission")
+    words.append(f"slot {job.slot}")
+    words.append(f"LBRM TBS {job.tbs_lbrm}" if job.lbrm else "LBRM off")
+    words.append(f"max iterations {job.max_iter or 'default'}")
+    words.append(f"channel {entry.channel}")
+    params = result.params
+    if result.decoded:
+        words.append(
+            f"| C {params.c} K' {params.k_prime} Zc {params.zc} F {params.f} Ncb {params.ncb} "
+            f"Ncb' {params.ncb_eff} k0 {params.k0} E {min(params.e)}..{max(params.e)}"
+        )
+        rows = np.nonzero(result.active_rows)[0]
+        words.append(f"rows {row_ranges(rows)}")
+        words.append(f"| CB ok {sum(result.cb_ok)}/{params.c} TB ok {int(result.tb_ok)}")
+        words.append(f"iterations {','.join(str(i) for i in result.iterations)}")
+    else:
+        words.append(f"| rejected {REJECT_NAMES[result.reject]}")
+    if result.errors:
+        flags = ["short", "long", "sb read", "sb write", "array failed"]
+        words.append("errors " + ",".join(f for bit, f in enumerate(flags) if result.errors >> bit & 1))
+    if entry.note:
+        words.append(f"| {entry.note}")
+    return " ".join(words)
+
+
+def row_ranges(rows):
+    runs = []
+    for row in rows:
+        if runs and row == runs[-1][1] + 1:
+            runs[-1][1] = row
+        else:
+            runs.append([row, row])
+    return ",".join(f"{a}" if a == b else f"{a}-{b}" for a, b in runs)
+
+
+def lbrm_tbs(a, bg, ncb):
+    """TBS_LBRM giving Ncb close to ncb for a transport block of size a."""
+    c = derive(Job(tbs=a, bg=bg, g=1 << 20)).c
+    return math.ceil(ncb * 2 * c / 3)
+
+
+# Suites
+def suite_smoke():
+    cases = []
+    for zc in (36, 384):
+        case = Case(f"bg2_zc{zc}", SEED + zc)
+        a = tbs_for(2, zc, 1, "many" if zc < 64 else "some")
+        case.add("a", a, rate=0.5, slot=0, channel="clean", note="noiseless")
+        case.add("b", a, rate=0.5, slot=1, channel="mild")
+        case.add("c", a, qm=4, rate=0.5, slot=2, channel="noisy", note="several iterations")
+        case.add("d", a, rate=0.5, slot=3, channel="clean", max_iter=2)
+        cases.append(case)
+    return cases
+
+
+def graph_suite(bg):
+    """The cases shared by the bg1 and bg2 suites, on one base graph."""
+    tag = f"bg{bg}"
+    cases = []
+    many = "some" if bg == 1 else "many"
+
+    # Every lifting-size set, odd sizes included
+    case = Case("lifting_sets", SEED + 10 * bg)
+    sizes = [2, 3, 5, 7, 9, 11, 13, 15, 16, 24, 40, 56, 72, 88, 104, 120, 144, 240, 352, 384]
+    if bg == 2:
+        sizes = [z for z in sizes if z != 2] + [4]
+    channels = ["mild", "clean", "hard", "mild", "fail"]
+    for number, zc in enumerate(sizes):
+        fillers = "none" if zc == 384 and bg == 1 else (many if zc < 72 else "some")
+        try:
+            a = tbs_for(bg, zc, 1, fillers)
+        except ValueError:
+            a = tbs_for(bg, zc, 1, "many")
+        qm = [1, 2, 4, 6, 8][number % 5]
+        case.add(number, a, bg=bg, qm=qm, rate=[0.4, 0.6, 0.8][number % 3], slot=number,
+                 channel=channels[number % len(channels)], note=f"set {tables.set_index(zc)}")
+    cases.append(case)
+
+    # All rv on one slot, then on two slots interleaved
+    case = Case("rv_combining", SEED + 20 * bg)
+    a1 = tbs_for(bg, 384, 2 if bg == 1 else 3, "some" if bg == 2 else "many")
+    a2 = tbs_for(bg, 36, 1, many)
+    case.add("x", a1, bg=bg, rv=0, rate=0.9, slot=10, channel="fail", note="fails alone")
+    for rv in (2, 3, 1):
+        case.add("x", a1, bg=bg, rv=rv, new_data=False, rate=0.9, slot=10, channel="fail",
+                 note="combines")
+    case.add("y", a2, bg=bg, rv=0, rate=0.8, slot=11, channel="fail")
+    case.add("z", a2, bg=bg, rv=0, rate=0.8, slot=12, channel="fail")
+    case.add("y", a2, bg=bg, rv=2, new_data=False, qm=4, rate=0.8, slot=11, channel="hard")
+    case.add("z", a2, bg=bg, rv=3, new_data=False, qm=6, nl=2, rate=0.8, slot=12, channel="hard")
+    case.add("y", a2, bg=bg, rv=1, new_data=False, rate=1.2, slot=11, channel="mild")
+    case.add("w", a2, bg=bg, rv=0, rate=0.5, slot=11, channel="clean",
+             note="new data overwrites slot 11")
+    case.add("w", a2, bg=bg, rv=3, new_data=False, rate=2.0, slot=11, channel="fail")
+    cases.append(case)
+
+    # Limited buffer and rv3 wrapping
+    case = Case("limited_buffer", SEED + 30 * bg)
+    a = tbs_for(bg, 104 if bg == 1 else 36, 1, "many")
+    base = derive(Job(tbs=a, bg=bg, g=1 << 20))
+    inside = lbrm_tbs(a, bg, (base.filler_start + base.filler_end) // 2)
+    case.add("f", a, bg=bg, lbrm=True, tbs_lbrm=inside, rate=0.4, slot=20, channel="mild",
+             note="Ncb inside the filler range")
+    case.add("f", a, bg=bg, rv=3, new_data=False, lbrm=True, tbs_lbrm=inside, rate=0.4, slot=20,
+             channel="mild", note="rv3 wraps at the truncated Ncb")
+    case.add("f", a, bg=bg, rv=2, new_data=False, lbrm=True, tbs_lbrm=inside, rate=0.25, slot=20,
+             channel="hard", note="repetition past Ncb'")
+    after = lbrm_tbs(a, bg, base.filler_end + base.zc + 5)
+    case.add("g", a, bg=bg, lbrm=True, tbs_lbrm=after, rate=0.5, slot=21, channel="hard",
+             note="Ncb mod Zc small")
+    case.add("g", a, bg=bg, rv=3, new_data=False, lbrm=True, tbs_lbrm=after, rate=0.5, slot=21,
+             channel="mild")
+    big = tbs_for(bg, 384, 2, "some" if bg == 2 else "many")
+    case.add("h", big, bg=bg, lbrm=True, tbs_lbrm=2 * big, rate=0.6, slot=22, qm=6,
+             channel="mild", note="LBRM on, Ncb below N")
+    case.add("h", big, bg=bg, rv=3, new_data=False, lbrm=True, tbs_lbrm=2 * big, rate=0.3,
+             slot=22, qm=6, channel="hard", note="rv3 close to Ncb")
+    case.add("i", big, bg=bg, rv=3, rate=0.7, slot=23, channel="mild", note="rv3 new data, LBRM off")
+    case.add("i", big, bg=bg, rv=0, new_data=False, rate=0.7, slot=23, channel="mild")
+    cases.append(case)
+
+    # Every Qm with one to four layers, unequal E
+    case = Case("modulation_layers", SEED + 40 * bg)
+    a = tbs_for(bg, 208 if bg == 2 else 96, 1, "some")
+    b = tbs_for(bg, 384, 3 if bg == 2 else 2, "some" if bg == 2 else "many")
+    for number, (qm, nl) in enumerate([(q, n) for q in (1, 2, 4, 6, 8) for n in (1, 2, 3, 4)]):
+        size = b if number % 4 == 3 else a
+        case.add(number, size, bg=bg, qm=qm, nl=nl, rate=0.55, extra=1 if size == b else 0,
+                 slot=30 + number, channel=["mild", "hard"][number % 2],
+                 note="unequal E" if size == b else "")
+    cases.append(case)
+
+    # Back-to-back jobs changing every setting
+    case = Case("back_to_back", SEED + 50 * bg)
+    sizes = [tbs_for(bg, z, 1, many if z < 72 else "some") for z in (5, 384, 15, 52, 2 if bg == 1 else 3)]
+    sizes.append(tbs_for(bg, 384, 2, "some" if bg == 2 else "many"))
+    settings = [
+        dict(qm=8, nl=4, rv=0, rate=0.7, channel="mild", max_iter=3),
+        dict(qm=1, nl=1, rv=0, rate=0.3, channel="hard", max_iter=12),
+        dict(qm=4, nl=2, rv=0, rate=0.5, channel="clean", max_iter=1),
+        dict(qm=6, nl=3, rv=0, rate=0.85, channel="fail", max_iter=0),
+        dict(qm=2, nl=1, rv=0, rate=0.4, channel="mild", max_iter=5),
+        dict(qm=2, nl=2, rv=0, rate=0.6, channel="hard", max_iter=8),
+    ]
+    for number, (size, extra) in enumerate(zip(sizes, settings)):
+        case.add(number, size, bg=bg, slot=40 + number, extra=number % 2, **extra)
+    for number, (size, extra) in enumerate(zip(sizes, settings[::-1])):
+        extra = dict(extra, rv=1 + number % 3)
+        full = derive(Job(tbs=size, bg=bg, g=1 << 20))
+        case.add(number, size, bg=bg, slot=40 + number, new_data=False, lbrm=number % 2 == 1,
+                 tbs_lbrm=2 * full.n * full.c, note="LBRM on with Ncb = N" if number % 2 else "",
+                 **extra)
+    cases.append(case)
+
+    # Short and long packets
+    case = Case("packet_length", SEED + 60 * bg)
+    a = tbs_for(bg, 36, 1, many)
+    b = tbs_for(bg, 384, 1, "some" if bg == 2 else "none")
+    case.add(0, a, bg=bg, rate=0.4, slot=50, channel="clean")
+    case.add(1, a, bg=bg, rate=0.4, slot=51, channel="mild", beats=-1, note="one beat short")
+    case.add(2, b, bg=bg, rate=0.5, slot=52, channel="mild", beats=3, note="three beats long")
+    case.add(3, b, bg=bg, rate=0.5, slot=53, channel="clean", beats=-40, note="forty beats short")
+    case.add(4, a, bg=bg, rate=0.4, slot=54, channel="clean", beats=1, note="one beat long")
+    case.add(5, a, bg=bg, rate=0.4, slot=55, channel="mild")
+    case.expect(1, "report a short packet", lambda r: r.errors & 1)
+    case.expect(2, "report a long packet", lambda r: r.errors & 2)
+    cases.append(case)
+
+    # Rejected jobs between good ones
+    case = Case("rejected", SEED + 70 * bg)
+    case.config = Config(default_iter=0)
+    good = tbs_for(bg, 36, 1, many)
+    case.add(0, good, bg=bg, rate=0.5, slot=60, max_iter=6, channel="mild")
+    split = 20000 if bg == 1 else 8000
+    uneven = next(a for a in range(split, split + 400) if valid_tbs(a, bg) != a)
+    rejects = [
+        (Job(tbs=0, bg=bg, g=640, qm=2, nl=1, max_iter=4), "TBS_RANGE, A zero"),
+        (Job(tbs=0x1FFFFF, bg=bg, g=6400, qm=2, nl=1, max_iter=4), "TBS_RANGE, C over 152"),
+        (Job(tbs=good, bg=bg, g=600, qm=3, nl=1, max_iter=4), "QM"),
+        (Job(tbs=good, bg=bg, g=600, qm=2, nl=0, max_iter=4), "NL zero"),
+        (Job(tbs=good, bg=bg, g=600, qm=2, nl=5, max_iter=4), "NL five"),
+        (Job(tbs=good, bg=bg, g=602, qm=4, nl=1, max_iter=4), "G_MULTIPLE"),
+        (Job(tbs=split * 3, bg=bg, g=8, qm=2, nl=2, max_iter=4), "G_SHORT"),
+        (Job(tbs=uneven, bg=bg, g=40000, qm=2, nl=1, max_iter=4), "CB_DIVISIBLE"),
+        (Job(tbs=good, bg=bg, g=600, qm=2, nl=1, lbrm=True, tbs_lbrm=0, max_iter=4), "LBRM_ZERO"),
+        (Job(tbs=valid_tbs(split * 2, bg), bg=bg, g=40000, qm=2, nl=1, lbrm=True, tbs_lbrm=1, max_iter=4),
+         "NCB_SHORT"),
+        (Job(tbs=good, bg=bg, g=600, qm=2, nl=1, max_iter=0), "MAX_ITER with DEFAULT_ITER zero"),
+    ]
+    for number, (job, note) in enumerate(rejects):
+        job.slot = 61 + number
+        index = case.add_raw(job, note)
+        expected = note.split(",")[0].split(" ")[0]
+        case.expect(index, f"reject with {expected}",
+                    lambda r, name=expected: REJECT_NAMES[r.reject] == name)
+        if number % 3 == 2:
+            case.add(number, good, bg=bg, rate=0.6, slot=60, max_iter=4, channel="hard")
+    cases.append(case)
+
+    # Intake and recovery corners from the design review
+    case = Case("dr1_runs", SEED + 80 * bg)
+    if bg == 1:
+        case.add("dr1", 16136, bg=1, rate=0.5, slot=70, channel="mild",
+                 note="fillers [7336, 7680), a run crosses the filler start")
+        case.add("z2", tbs_for(1, 2, 1, "some"), bg=1, rate=0.3, slot=71, channel="hard", note="Zc 2")
+        case.add("z2", tbs_for(1, 2, 1, "some"), bg=1, rv=3, new_data=False, rate=0.3, slot=71,
+                 channel="mild", note="Zc 2 rv3")
+    else:
+        a = tbs_for(2, 384, 2, "some")
+        case.add("run", a, bg=2, rate=0.5, qm=2, slot=70, channel="mild",
+                 note="a run crosses the filler start")
+    a = tbs_for(bg, 72, 1, "many" if bg == 2 else "some")
+    base = derive(Job(tbs=a, bg=bg, g=1 << 20))
+    ncb = (base.n // base.zc - 7) * base.zc + 40
+    case.add("wrap", a, bg=bg, lbrm=True, tbs_lbrm=lbrm_tbs(a, bg, ncb), rate=0.25, rv=2,
+             slot=72, channel="mild", note="wrap at a truncated Ncb with Ncb mod Zc below 64")
+    a36 = tbs_for(bg, 36, 1, many)
+    case.add("z36", a36, bg=bg, rate=0.5, slot=73, channel="hard", note="Zc 36")
+    twice = derive(Job(tbs=a36, bg=bg, g=1 << 20))
+    case.add("twice", a36, bg=bg, qm=2, g=2 * twice.ncb_eff, slot=74, channel="fail",
+             note="E = 2 Ncb' with Qm 2")
+    cases.append(case)
+
+    # Base-graph switches back to back
+    if bg == 1:
+        case = Case("graph_switch", SEED + 90)
+        for number in range(8):
+            graph = 1 + number % 2
+            zc = [2, 3, 384, 36, 7, 384, 104, 5][number]
+            fillers = "some" if graph == 1 else "many"
+            if zc >= 104:
+                fillers = "some"
+            size = tbs_for(graph, zc, 1, fillers)
+            case.add(number, size, bg=graph, rate=0.5, qm=[2, 4][number % 2], slot=80 + number,
+                     channel=["mild", "hard"][number // 2 % 2])
+        cases.append(case)
+    return cases
+
+
+def suite_bg2():
+    return graph_suite(2)
+
+
+def suite_bg1():
+    return graph_suite(1)
+
+
+def suite_harq_errors():
+    cases = []
+    a = tbs_for(2, 384, 3, "some")
+
+    # Read error in mid-job, repeated on every later read
+    case = Case("read_error_repeat", SEED + 100)
+    case.config = Config(epoch_jobs=1, sb_base=0x0100000000)
+    case.fault("read", slot=7, cb=1, burst=4)
+    case.add("t", a, rv=0, rate=0.5, slot=7, channel="mild")
+    case.add("u", a, rv=0, rate=0.5, slot=8, channel="mild", note="other slot")
+    case.add("t", a, rv=2, new_data=False, rate=0.5, slot=7, channel="hard",
+             note="burst 4 of code block 1 reads as erasures")
+    case.add("u", a, rv=2, new_data=False, rate=0.5, slot=8, channel="mild", note="other slot")
+    case.add("t", a, rv=3, new_data=False, rate=0.5, slot=7, channel="hard", note="the error repeats")
+    case.expect(0, "see no error", lambda r: r.errors == 0)
+    case.expect(2, "see a read error", lambda r: r.errors == 4)
+    case.expect(4, "see a read error again", lambda r: r.errors == 4)
+    case.expect(3, "see no error", lambda r: r.errors == 0)
+    cases.append(case)
+
+    # Write error on a retransmission keeps the older half
+    case = Case("write_error_retransmission", SEED + 110)
+    case.config = Config(epoch_jobs=1)
+    b = tbs_for(2, 384, 1, "some")
+    case.fault("write", slot=4, cb=0, burst=12)
+    case.add("p", b, rv=0, rate=0.9, slot=4, channel="hard", note="covers bursts 0 to 3")
+    case.add("p", b, rv=2, new_data=False, rate=0.5, slot=4, channel="hard",
+             note="writes burst 12, which fails")
+    case.add("p", b, rv=1, new_data=False, rate=0.9, slot=4, channel="hard",
+             note="combines with the first job only")
+    case.add("q", b, rv=0, rate=0.5, slot=5, channel="mild", note="other slot")
+    case.expect(1, "see a write error", lambda r: r.errors == 8)
+    case.expect(2, "read the first job's half", lambda r: r.read_half is not None and r.errors == 0)
+    cases.append(case)
+
+    # Write error on new data empties the slot
+    case = Case("write_error_new_data", SEED + 120)
+    case.config = Config(epoch_jobs=1)
+    case.fault("write", slot=9, cb=0, burst=8)
+    case.add("old", b, rv=0, rate=0.9, slot=9, channel="mild", note="older block, bursts 0 to 3")
+    case.add("new", b, rv=0, rate=0.4, slot=9, channel="mild", note="new data, burst 8 fails")
+    case.add("new", b, rv=2, new_data=False, g=16000, slot=9, channel="mild",
+             note="finds the slot empty and decodes its own LLRs")
+    case.add("new2", b, rv=0, rate=0.9, slot=9, channel="mild", note="new data after the error")
+    case.expect(1, "see a write error", lambda r: r.errors == 8)
+    case.expect(2, "decode alone", lambda r: r.read_half is None and r.errors == 0)
+    cases.append(case)
+
+    # HARQ mismatch
+    case = Case("harq_mismatch", SEED + 130)
+    case.config = Config(epoch_jobs=2)
+    c = tbs_for(2, 104, 1, "some")
+    d = tbs_for(2, 120, 1, "some")
+    case.add("m", c, rv=0, rate=0.8, slot=2, channel="hard")
+    case.add("d", d, rv=2, new_data=False, rate=0.5, slot=2, channel="mild", note="other Zc")
+    case.add("m", c, rv=2, new_data=False, rate=0.8, slot=2, channel="mild", note="matches")
+    case.add("m3", a, rv=1, new_data=False, rate=0.8, slot=2, channel="mild", note="other C")
+    case.add("m1", tbs_for(1, 104, 1, "some"), bg=1, rv=3, new_data=False, rate=0.8, slot=2,
+             channel="mild", note="other base graph")
+    case.add("e", c, rv=1, new_data=False, rate=0.4, slot=3, channel="mild",
+             note="retransmission on an empty slot")
+    for index in (1, 3, 4):
+        case.expect(index, "mismatch", lambda r: r.reject == 7)
+    case.expect(2, "combine", lambda r: r.read_half is not None)
+    case.expect(5, "decode alone", lambda r: r.read_half is None and r.decoded)
+    cases.append(case)
+    return cases
+
+
+def suite_review():
+    cases = []
+
+    # Active rows with gaps at Zc 384, no fillers
+    case = Case("active_row_gaps", SEED + 200)
+    case.add("a", 8424, bg=1, rv=3, qm=2, g=14000, slot=0, channel="mild",
+             note="rows 0-6 and 36-45 active")
+    expected_rows = list(range(0, 7)) + list(range(36, 46))
+    case.expect(0, "activate rows 0-6 and 36-45",
+                lambda r: list(np.nonzero(r.active_rows)[0]) == expected_rows and r.params.f == 0)
+    cases.append(case)
+
+    # A codeword reached only in the last allowed iteration
+    case = Case("last_iteration", SEED + 210)
+    a = tbs_for(2, 36, 1, "many")
+    case.add("c1", a, rate=0.5, slot=1, max_iter=1, channel="clean",
+             note="noise free, one iteration, the read-only pass passes")
+    case.expect(0, "pass in one iteration", lambda r: r.cb_ok == [True] and r.iterations == [1])
+    llrs, last, transport = last_iteration_llrs(a, 0.6, SEED + 211)
+    case.transports["c2"] = transport
+    case.add("c2", a, rate=0.6, slot=2, max_iter=last, channel="hard", llrs=llrs,
+             note=f"noisy, a codeword only in iteration {last}")
+    case.expect(1, "pass in its last iteration",
+                lambda r, last=last: r.cb_ok == [True] and r.iterations == [last])
+    cases.append(case)
+
+    # New data with a write error, then rv2 on a slot holding an older block
+    case = Case("write_error_then_rv2", SEED + 220)
+    case.config = Config(epoch_jobs=1)
+    b = tbs_for(2, 384, 1, "some")
+    case.fault("write", slot=6, cb=0, burst=8)
+    case.add("old", b, rv=0, rate=0.9, slot=6, channel="mild", note="older block")
+    case.add("new", b, rv=0, rate=0.4, slot=6, channel="mild", note="write error")
+    case.add("new", b, rv=2, new_data=False, g=16000, slot=6, channel="mild",
+             note="decodes from its own LLRs")
+    case.expect(1, "see a write error", lambda r: r.errors == 8)
+    case.expect(2, "decode alone and pass",
+                lambda r: r.read_half is None and r.tb_ok and all(r.cb_ok))
+    cases.append(case)
+    return cases
+
+
+def last_iteration_llrs(a, rate, seed):
+    """Noisy LLRs of a block that is a codeword only after iteration t (t >= 3).
+
+    Unlimited, such a block stops after iteration t + 1, the first with no
+    change. With t allowed it must pass through the read-only pass, and
+    with t - 1 allowed it must fail.
+    """
+    scratch = Case("search", seed)
+    for attempt in range(200):
+        scratch.entries.clear()
+        scratch.add("s", a, rate=rate, slot=0, max_iter=30, channel="hard")
+        entry = scratch.entries[0]
+        free = scratch.run()[0]
+        if not free.cb_ok[0] or free.iterations[0] < 4:
+            continue
+        last = free.iterations[0] - 1
+        outcomes = []
+        for limit in (last, last - 1):
+            entry.job.max_iter = limit
+            outcomes.append(scratch.run()[0])
+        if outcomes[0].cb_ok == [True] and outcomes[0].iterations == [last] and not outcomes[1].cb_ok[0]:
+            count = entry.job.g
+            return entry.packet.ravel()[:count].copy(), last, scratch.transports["s"]
+    raise RuntimeError("no block found that passes only in its last iteration")
+
+
+SUITES = {
+    "smoke": suite_smoke,
+    "bg2": suite_bg2,
+    "bg1": suite_bg1,
+    "harq_errors": suite_harq_errors,
+    "review": suite_review,
+}
+
+
+def write_suite(name, out, quiet=False):
+    target = Path(out) / name
+    if target.exists():
+        shutil.rmtree(target)
+    for case in SUITES[name]():
+        case.write(target / case.name, quiet)
+    return target
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", type=Path, required=True)
+    parser.add_argument("--suite", choices=sorted(SUITES) + ["all"], required=True)
+    args = parser.parse_args()
+    names = sorted(SUITES) if args.suite == "all" else [args.suite]
+    for name in names:
+        print(f"gen_cases: writing suite {name}", flush=True)
+        write_suite(name, args.out)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
