@@ -1,0 +1,1 @@
+rtl/out/sx_crc_output_chk.sv

@@ -1,0 +1,1 @@
+rtl/store/sx_llr_store_chk.sv

@@ -1,0 +1,260 @@
+// Code-block LLR store
+
+module sx_llr_store
+  import sx_pkg::*;
+(
+    input logic               clk,
+    input logic               rst_n,
+          sx_load_if.store    load,
+          sx_bank_if.store    bank,
+          sx_readout_if.store readout,
+          sx_repair_if.user   repair,
+          sx_sweep_if.store   sweep
+);
+
+  localparam int BANKS = 2;
+
+  // Half width keeps the odd lanes of column c at c + ODD_OFFSET
+  localparam int ODD_OFFSET = COLS_MAX;
+
+  typedef enum logic [1:0] {
+    BANK_FREE     = 2'd0,
+    BANK_LOADING  = 2'd1,
+    BANK_LOADED   = 2'd2,
+    BANK_DECODING = 2'd3
+  } bank_state_e;
+
+  // Ownership
+  bank_state_e                                                state           [BANKS];
+  decode_cb_t                                                 parameters      [BANKS];
+  logic                                                       claim_bank;
+  logic                                                       next_decode;
+  logic                                                       load_bank;
+  logic                                                       decode_bank;
+  logic                                                       loading;
+  logic                                                       decoding;
+  zc_t                                                        load_zc;
+  logic                                                       claim;
+  logic                                                       column;
+  logic                                                       done;
+  logic                                                       take;
+  logic                                                       finish;
+
+  // Load pipeline
+  logic                                                       load_valid;
+  logic                                                       load_split;
+  logic                                                       load_odd;
+  logic                                                       hold_odd;
+  col_t                                                       load_col;
+  logic        [     ZC_MAX-1:0][      LLR_W-1:0]             load_column;
+  logic        [      LANES-1:0][     POST_W-1:0]             load_data;
+  logic        [BANK_ADDR_W-1:0]                              load_addr;
+
+  // Bank ports
+  logic        [      BANKS-1:0]                              bank_clear;
+  logic        [      BANKS-1:0]                              bank_wr_en;
+  logic        [      BANKS-1:0][BANK_ADDR_W-1:0]             bank_wr_addr;
+  logic        [      BANKS-1:0][      LANES-1:0][POST_W-1:0] bank_wr_data;
+  logic        [      BANKS-1:0]                              bank_rd_en;
+  logic        [      BANKS-1:0][      LANES-1:0][POST_W-1:0] bank_rd_data;
+  logic        [      BANKS-1:0]                              bank_rd_written;
+
+  // Shared read port
+  logic                                                       read;
+  logic        [BANK_ADDR_W-1:0]                              read_addr;
+  logic                                                       forward;
+  logic                                                       forward_q;
+  logic        [      LANES-1:0][     POST_W-1:0]             forward_data_q;
+  logic                                                       read_bank_q;
+  logic        [      LANES-1:0][     POST_W-1:0]             read_data;
+
+  assign loading           = (state[0] == BANK_LOADING) || (state[1] == BANK_LOADING);
+  assign decoding          = (state[0] == BANK_DECODING) || (state[1] == BANK_DECODING);
+
+  // Handshakes; banks are claimed and decoded in turn, so load order is kept
+  assign load.claim_ready  = rst_n && !loading && (state[claim_bank] == BANK_FREE);
+  assign load.col_ready    = rst_n && loading && !hold_odd;
+  assign load.done_ready   = rst_n && loading && !hold_odd;
+  assign bank.loaded_valid = rst_n && !decoding && (state[next_decode] == BANK_LOADED);
+  assign bank.loaded_cb    = parameters[next_decode];
+  assign bank.finish_ready = rst_n && decoding;
+
+  assign claim             = load.claim_valid && load.claim_ready;
+  assign column            = load.col_valid && load.col_ready;
+  assign done              = load.done_valid && load.done_ready;
+  assign take              = bank.loaded_valid && bank.loaded_ready;
+  assign finish            = bank.finish_valid && bank.finish_ready;
+
+  // Move banks through their owners
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int b = 0; b < BANKS; b++) begin
+        state[b] <= BANK_FREE;
+      end
+      claim_bank  <= 1'b0;
+      next_decode <= 1'b0;
+      load_bank   <= 1'b0;
+      decode_bank <= 1'b0;
+    end else begin
+      for (int b = 0; b < BANKS; b++) begin
+        if (claim && claim_bank == 1'(b)) begin
+          state[b] <= BANK_LOADING;
+        end else if (done && load_bank == 1'(b)) begin
+          state[b] <= BANK_LOADED;
+        end else if (take && next_decode == 1'(b)) begin
+          state[b] <= BANK_DECODING;
+        end else if (finish && decode_bank == 1'(b)) begin
+          state[b] <= BANK_FREE;
+        end
+      end
+      if (claim) begin
+        load_bank  <= claim_bank;
+        claim_bank <= !claim_bank;
+      end
+      if (take) begin
+        decode_bank <= next_decode;
+        next_decode <= !next_decode;
+      end
+    end
+  end
+
+  // Keep the code-block parameters with the bank
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < BANKS; b++) begin
+      if (done && load_bank == 1'(b)) begin
+        parameters[b] <= load.done_cb;
+      end
+    end
+  end
+
+  // The loader drives done_cb for the whole load, so the lifting size that
+  // decides the half-width split is taken from it at the claim.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      load_zc <= '0;
+    end else if (claim) begin
+      load_zc <= load.done_cb.zc;
+    end
+  end
+
+  // Register the column; a split column stays for its odd lanes
+  assign hold_odd = load_valid && load_split && !load_odd;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      load_valid <= 1'b0;
+      load_split <= 1'b0;
+      load_odd   <= 1'b0;
+    end else if (hold_odd) begin
+      load_odd <= 1'b1;
+    end else begin
+      load_valid <= column;
+      load_odd   <= 1'b0;
+      if (column) begin
+        load_split <= (repair.mode == MODE_HALF) && (load_zc > zc_t'(ZC_HALF_MAX));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (column) begin
+      load_col    <= load.col;
+      load_column <= load.col_data;
+    end
+  end
+
+  assign load_addr = BANK_ADDR_W'(load_col) + (load_odd ? BANK_ADDR_W'(ODD_OFFSET) : '0);
+
+  sx_store_scatter u_scatter (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .mode               (repair.mode),
+      .logical_to_physical(repair.logical_to_physical),
+      .split              (load_split),
+      .odd                (load_odd),
+      .in_data            (load_column),
+      .out_data           (load_data)
+  );
+
+  // Share each bank's read port between the decoder and the readout
+  assign read      = bank.rd_en || readout.rd_en;
+  assign read_addr = readout.rd_en ? readout.rd_addr : bank.rd_addr;
+  assign forward   = read && bank.wr_en && (bank.wr_addr == read_addr);
+
+  // Steer writes and reads to the banks
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      bank_clear[b] = claim && (claim_bank == 1'(b));
+      if (load_valid && load_bank == 1'(b)) begin
+        bank_wr_en[b]   = 1'b1;
+        bank_wr_addr[b] = load_addr;
+        bank_wr_data[b] = load_data;
+      end else begin
+        bank_wr_en[b]   = bank.wr_en && decoding && (decode_bank == 1'(b));
+        bank_wr_addr[b] = bank.wr_addr;
+        bank_wr_data[b] = bank.wr_data;
+      end
+      bank_rd_en[b] = read && decoding && (decode_bank == 1'(b));
+    end
+  end
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    sx_store_bank u_bank (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .clear     (bank_clear[b]),
+        .wr_en     (bank_wr_en[b]),
+        .wr_addr   (bank_wr_addr[b]),
+        .wr_data   (bank_wr_data[b]),
+        .rd_en     (bank_rd_en[b]),
+        .rd_addr   (read_addr),
+        .rd_data   (bank_rd_data[b]),
+        .rd_written(bank_rd_written[b])
+    );
+  end
+
+  // Forward a write to the address being read, because the RAM returns old data
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      forward_q   <= 1'b0;
+      read_bank_q <= 1'b0;
+    end else if (read) begin
+      forward_q   <= forward;
+      read_bank_q <= decode_bank;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (forward) begin
+      forward_data_q <= bank.wr_data;
+    end
+  end
+
+  // Unwritten addresses read as zero
+  always_comb begin
+    if (forward_q) begin
+      read_data = forward_data_q;
+    end else if (bank_rd_written[read_bank_q]) begin
+      read_data = bank_rd_data[read_bank_q];
+    end else begin
+      read_data = '0;
+    end
+  end
+
+  assign bank.rd_data = read_data;
+
+  // Hard decisions for the readout
+  for (genvar p = 0; p < LANES; p++) begin : g_hard
+    assign readout.rd_hard[p] = read_data[p][POST_W-1];
+  end
+
+  // Report a loaded bank that waits for the decoder
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sweep.bank_waiting <= 1'b0;
+    end else begin
+      sweep.bank_waiting <= (state[0] == BANK_LOADED) || (state[1] == BANK_LOADED);
+    end
+  end
+
+endmodule
