@@ -1,0 +1,70 @@
+// Epoch manager checker
+
+module sx_test_epochs_chk
+  import sx_pkg::*;
+(
+    input logic         clk,
+    input logic         rst_n,
+    input logic         ctx_valid,
+    input logic         ctx_ready,
+    input logic         ctx_abort,
+    input epoch_t       ctx_epoch,
+    input logic         msg_valid,
+    input logic         msg_ready,
+    input logic         msg_abort,
+    input epoch_t       msg_epoch,
+    input logic   [2:0] uncommitted,
+    input logic         start_allowed,
+    input logic         commit_valid,
+    input logic         abort_valid
+);
+
+  // Requests hold until taken
+  a_ctx_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctx_valid && !ctx_ready |=> ctx_valid && $stable(
+      ctx_abort
+  ) && $stable(
+      ctx_epoch
+  ));
+
+  a_msg_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      msg_valid && !msg_ready |=> msg_valid && $stable(
+      msg_abort
+  ) && $stable(
+      msg_epoch
+  ));
+
+  // At most four uncommitted epochs, and no start at the limit
+  a_epoch_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) uncommitted <= 3'(EPOCHS_OPEN_MAX));
+
+  a_limit_stops_starts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      uncommitted == 3'(EPOCHS_OPEN_MAX) |=> !start_allowed);
+
+  a_pulses_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(commit_valid && abort_valid));
+
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |=> !ctx_valid && !msg_valid && !start_allowed);
+
+endmodule
+
+bind sx_test_epochs sx_test_epochs_chk u_epochs_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .ctx_valid    (ctx_valid_q),
+    .ctx_ready    (ctx_commit.ready),
+    .ctx_abort    (ctx_abort_q),
+    .ctx_epoch    (ctx_epoch_q),
+    .msg_valid    (msg_valid_q),
+    .msg_ready    (msg.ready),
+    .msg_abort    (msg_abort_q),
+    .msg_epoch    (msg_epoch_q),
+    .uncommitted  (uncommitted),
+    .start_allowed(start_allowed_q),
+    .commit_valid (commit_valid_q),
+    .abort_valid  (abort_valid_q)
+);

@@ -1,0 +1,5 @@
+rtl/gen/sx_sweep_pkg.sv
+rtl/test/sx_test_epochs.sv
+rtl/test/sx_test_sweep.sv
+rtl/test/sx_test_repair.sv
+rtl/test/sx_online_test.sv
