@@ -12,7 +12,8 @@ SCRIPT = """
 read_slang -f {filelist} --top {top} --allow-toplevel-iface-ports
 hierarchy -top {top}
 proc
-flatten
+opt -fast
+memory -nomap
 opt_clean
 tee -o {build}/{top}_check.txt check
 select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$sr
