@@ -1,4 +1,3 @@
-rtl/gen/sx_sweep_pkg.sv
 rtl/test/sx_test_epochs.sv
 rtl/test/sx_test_sweep.sv
 rtl/test/sx_test_repair.sv
