@@ -306,7 +306,9 @@ carries the reject code with no payload. The first matching row applies.
      - a retransmission reads a written half whose base graph, Zc or C
        differ from the job's
 
-Codes 1 to 6 and 8 to 11 are decided from the descriptor. Code 7 is decided
+Code 5 cannot occur for a descriptor that passes the earlier rows, because
+the segmentation bounds K' by Kb x 384. It is kept as a check. Codes 1 to 6
+and 8 to 11 are decided from the descriptor. Code 7 is decided
 when the job would start, because it depends on the HARQ context at that
 moment. A rejected job does not start and belongs to no epoch. Its result is
 final when it is sent (status REJECTED), commit and abort messages never apply
@@ -422,6 +424,14 @@ and updates its slot's context in one cycle when it starts:
      - 
 
 A retransmission that finds no written half decodes its own LLRs alone. A
+slot with no committed half writes half 0. A job rejected for HARQ_MISMATCH
+leaves the context unchanged. Spans and reads use the job's own Ncb.
+
+The coverage that a half records is the union of its stored coverage and the
+columns reached by the job's longest transmission (E of the last code
+block), so every code block of a job writes the same bursts. The active rows
+of code block r are taken from the stored coverage and code block r's own
+transmission. A
 job's first read of a slot is issued only after every earlier write to that
 slot has its write response. The order of the reads and writes of different
 slots is free.
@@ -586,16 +596,19 @@ single-beat packets between result packets. Words below are 32-bit words of a
      - [7:0]
      - the oldest aborted epoch
 
-The packet kind is in word 0 bits [3:0] of every header, commit and abort
-beat. Every reserved bit is zero.
+The trailer of a job that was not decoded carries zero in C, the failed
+count, the iteration count, CB_OK and TB_OK, and keeps its error flags.
+TB_OK is the CRC of the output bits alone, so it can be set while a code
+block failed its syndrome. The packet kind is in word 0 bits [3:0] of every
+header, commit and abort beat. Every reserved bit is zero.
 
 LLR input
 ---------
 
 Each job's G LLRs arrive as one packet on ``s_llr``, in job order, LLR i in
 bits [8 (i mod 64) + 7 : 8 (i mod 64)] of beat floor(i / 64). The last beat
-carries ceil(G / 64) x 64 - G unused LLRs that are ignored. Rejected and
-cancelled jobs still consume their packet. A packet that ends early leaves its
+carries ceil(G / 64) x 64 - G unused LLRs that are ignored. A packet holds max(1, ceil(G / 64)) beats. Rejected and cancelled jobs
+still consume their packet. A packet that ends early leaves its
 missing LLRs at zero and sets the short-packet flag. Beats beyond ceil(G / 64)
 are dropped up to ``tlast`` and set the long-packet flag.
 
