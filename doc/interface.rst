@@ -431,9 +431,11 @@ The coverage that a half records is the union of its stored coverage and the
 columns reached by the job's longest transmission (E of the last code
 block), so every code block of a job writes the same bursts. The active rows
 of code block r are taken from the stored coverage and code block r's own
-transmission. A
-job's first read of a slot is issued only after every earlier write to that
-slot has its write response. The order of the reads and writes of different
+transmission. A job's first read of a slot is issued only after every earlier write to that
+slot has its write response, counting each write burst from the moment its
+slot buffer is reserved. Because writes use one ID, their responses return in
+issue order. A job that reads in place a pending half that saw a write error
+reports the write error as well. The order of the reads and writes of different
 slots is free.
 
 Soft-buffer errors stay with their job and never abort an epoch. An SLVERR or
@@ -636,8 +638,16 @@ and its result is sent after the abort message. Jobs already started run to the 
 with their aborted epochs. When every soft-buffer write has a response and the
 array is idle, the pending halves of the aborted epochs are dropped without a
 flip, the repair map is updated, an abort message follows the last aborted
-result, ABORT and STATUS[10] are set, and a new epoch opens. STATUS[10] clears
-when you write CTRL.ABORT_ACK. Every job pushed
+result, ABORT and STATUS[10] are set, and a new epoch opens. STATUS[10] clears when you write CTRL.ABORT_ACK, and that write has no effect
+while no abort message awaits it. A commit message that has not been sent
+when a sweep fails is sent before the abort message. A failing sweep that
+finds no started job in an uncommitted epoch aborts nothing, cancels nothing
+and sends no abort message, and its group is repaired at once. A sweep that
+fails while an abort is in progress joins that abort. Epoch numbers are never
+reused after an abort: the next epoch takes the next number.
+
+These rules were model-checked in Murphi (``make model``), as described in
+``doc/protocol_model.rst``. Every job pushed
 before you write CTRL.ABORT_ACK is cancelled as well. Jobs pushed after it
 start in the new epoch. A MAC drops the results of aborted epochs and
 resubmits their jobs and the cancelled jobs in their original order.
