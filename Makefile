@@ -12,6 +12,7 @@ export TMPDIR := /tmp
 # Unit fragments append to these
 TEST_TARGETS :=
 LINT_TOPS    :=
+ELAB_TOPS    :=
 RTL_F        := rtl/sx_ldpc_inline.f
 
 VERILATOR_LINT := $(VERILATOR) --lint-only -Wall --timing -Wno-fatal-unused \
@@ -27,7 +28,7 @@ help:
 	@echo "setup  install the pinned Python packages"
 	@echo "lint   Verilator -Wall and slang on each shipped top"
 	@echo "test   unit and top-level tests, closing with a pass and fail count"
-	@echo "elab   Yosys reads the design and checks for latches, loops and bad nets"
+	@echo "elab   Yosys reads the shipped top and checks for latches, loops and bad nets"
 	@echo "model  protocol models with rumur (outside CI)"
 
 setup:
@@ -51,7 +52,7 @@ test:
 
 elab:
 	@mkdir -p $(BUILD)/elab
-	$(PYTHON) scripts/elab.py --filelist $(RTL_F) --tops "$(LINT_TOPS)" \
+	$(PYTHON) scripts/elab.py --filelist $(RTL_F) --tops "$(ELAB_TOPS)" \
 		--build $(BUILD)/elab
 
 clean:

@@ -10,3 +10,4 @@
 -f rtl/np/np.f
 -f rtl/out/out.f
 -f rtl/test/test.f
+-f rtl/top/top.f

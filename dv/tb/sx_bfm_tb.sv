@@ -21,6 +21,9 @@ module sx_bfm_tb;
 
   logic clk;
   logic bfm_rst_n;
+  // The models leave reset a cycle after the port checker, whose rules
+  // allow registered outputs one cycle to fall
+  logic bfm_rst_late;
   logic rst_n;
   longint unsigned rng;
   longint unsigned now;
@@ -35,7 +38,7 @@ module sx_bfm_tb;
       .SALT(41)
   ) u_mem (
       .clk  (clk),
-      .rst_n(bfm_rst_n),
+      .rst_n(bfm_rst_late),
       .axi  (sb_if)
   );
 
@@ -44,7 +47,7 @@ module sx_bfm_tb;
       .SALT  (42)
   ) u_wide_src (
       .clk  (clk),
-      .rst_n(bfm_rst_n),
+      .rst_n(bfm_rst_late),
       .axis (wide_if)
   );
 
@@ -53,7 +56,7 @@ module sx_bfm_tb;
       .SALT  (43)
   ) u_wide_sink (
       .clk  (clk),
-      .rst_n(bfm_rst_n),
+      .rst_n(bfm_rst_late),
       .axis (wide_if)
   );
 
@@ -62,7 +65,7 @@ module sx_bfm_tb;
       .SALT  (44)
   ) u_narrow_src (
       .clk  (clk),
-      .rst_n(bfm_rst_n),
+      .rst_n(bfm_rst_late),
       .axis (narrow_if)
   );
 
@@ -71,13 +74,13 @@ module sx_bfm_tb;
       .SALT  (45)
   ) u_narrow_sink (
       .clk  (clk),
-      .rst_n(bfm_rst_n),
+      .rst_n(bfm_rst_late),
       .axis (narrow_if)
   );
 
   sx_apb_bfm u_apb (
       .clk  (clk),
-      .rst_n(bfm_rst_n),
+      .rst_n(bfm_rst_late),
       .apb  (apb_if)
   );
 
@@ -145,6 +148,7 @@ module sx_bfm_tb;
   initial begin
     clk = 0;
     bfm_rst_n = 0;
+    bfm_rst_late = 0;
     rst_n = 0;
     now = 0;
     cycle = 0;
@@ -155,6 +159,7 @@ module sx_bfm_tb;
 
   always @(posedge clk) begin
     rst_n <= bfm_rst_n;
+    bfm_rst_late <= rst_n;
     now++;
     cycle <= cycle + 1;
     if (now == WATCHDOG) begin

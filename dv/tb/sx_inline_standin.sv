@@ -132,10 +132,18 @@ module sx_inline_standin (
   int reads_done;
 
   // Outputs, held quiet in reset
-  assign irq = rst_n && |(32'(irq_status) & irq_enable);
-  assign apb_pready = rst_n && apb_psel && apb_penable;
-  assign s_llr_tready = rst_n && llr_ready;
-  assign m_res_tvalid = rst_n && res_valid;
+  // Outputs stay low in the cycle after a clock edge with rst_n low
+  logic live_q;
+  logic out_live;
+
+  always @(posedge clk) live_q <= rst_n;
+
+  assign out_live = rst_n && live_q;
+
+  assign irq = out_live && |(32'(irq_status) & irq_enable);
+  assign apb_pready = out_live && apb_psel && apb_penable;
+  assign s_llr_tready = out_live && llr_ready;
+  assign m_res_tvalid = out_live && res_valid;
   assign m_res_tdata = res_data;
   assign m_res_tlast = res_last;
   assign m_sb_awid = '0;
@@ -145,12 +153,12 @@ module sx_inline_standin (
   assign m_sb_awburst = 2'b01;
   assign m_sb_awcache = 4'b0011;
   assign m_sb_awprot = 3'b000;
-  assign m_sb_awvalid = rst_n && aw_valid;
+  assign m_sb_awvalid = out_live && aw_valid;
   assign m_sb_wdata = w_data;
   assign m_sb_wstrb = '1;
   assign m_sb_wlast = w_last;
-  assign m_sb_wvalid = rst_n && w_valid;
-  assign m_sb_bready = rst_n;
+  assign m_sb_wvalid = out_live && w_valid;
+  assign m_sb_bready = out_live;
   assign m_sb_arid = ar_id;
   assign m_sb_araddr = ar_addr;
   assign m_sb_arlen = 8'(BURST_BEATS - 1);
@@ -158,8 +166,8 @@ module sx_inline_standin (
   assign m_sb_arburst = 2'b01;
   assign m_sb_arcache = 4'b0011;
   assign m_sb_arprot = 3'b000;
-  assign m_sb_arvalid = rst_n && ar_valid;
-  assign m_sb_rready = rst_n;
+  assign m_sb_arvalid = out_live && ar_valid;
+  assign m_sb_rready = out_live;
 
   initial begin
     fail_after = plusarg_int("standin_fail_after", 0);

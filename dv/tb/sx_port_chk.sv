@@ -83,33 +83,38 @@ module sx_port_chk #(
   wire [12:0] aw_end = 13'(m_sb_awaddr[11:0]) + 13'((int'(m_sb_awlen) + 1) << m_sb_awsize) - 13'd1;
   wire [12:0] ar_end = 13'(m_sb_araddr[11:0]) + 13'((int'(m_sb_arlen) + 1) << m_sb_arsize) - 13'd1;
 
-  // Nothing offered or accepted in reset
+  // Nothing offered or accepted in a cycle that follows a clock edge with
+  // rst_n low, since the outputs are registered
+  logic reset_seen_q = 1'b0;
+
+  always @(posedge clk) reset_seen_q <= !rst_n;
+
   a_reset_s_llr_tready :
-  assert property (@(posedge clk) !rst_n |-> !s_llr_tready)
+  assert property (@(posedge clk) reset_seen_q |-> !s_llr_tready)
   else note_error("a_reset_s_llr_tready: s_llr_tready high in reset");
   a_reset_m_res_tvalid :
-  assert property (@(posedge clk) !rst_n |-> !m_res_tvalid)
+  assert property (@(posedge clk) reset_seen_q |-> !m_res_tvalid)
   else note_error("a_reset_m_res_tvalid: m_res_tvalid high in reset");
   a_reset_m_sb_awvalid :
-  assert property (@(posedge clk) !rst_n |-> !m_sb_awvalid)
+  assert property (@(posedge clk) reset_seen_q |-> !m_sb_awvalid)
   else note_error("a_reset_m_sb_awvalid: m_sb_awvalid high in reset");
   a_reset_m_sb_wvalid :
-  assert property (@(posedge clk) !rst_n |-> !m_sb_wvalid)
+  assert property (@(posedge clk) reset_seen_q |-> !m_sb_wvalid)
   else note_error("a_reset_m_sb_wvalid: m_sb_wvalid high in reset");
   a_reset_m_sb_arvalid :
-  assert property (@(posedge clk) !rst_n |-> !m_sb_arvalid)
+  assert property (@(posedge clk) reset_seen_q |-> !m_sb_arvalid)
   else note_error("a_reset_m_sb_arvalid: m_sb_arvalid high in reset");
   a_reset_m_sb_bready :
-  assert property (@(posedge clk) !rst_n |-> !m_sb_bready)
+  assert property (@(posedge clk) reset_seen_q |-> !m_sb_bready)
   else note_error("a_reset_m_sb_bready: m_sb_bready high in reset");
   a_reset_m_sb_rready :
-  assert property (@(posedge clk) !rst_n |-> !m_sb_rready)
+  assert property (@(posedge clk) reset_seen_q |-> !m_sb_rready)
   else note_error("a_reset_m_sb_rready: m_sb_rready high in reset");
   a_reset_apb_pready :
-  assert property (@(posedge clk) !rst_n |-> !apb_pready)
+  assert property (@(posedge clk) reset_seen_q |-> !apb_pready)
   else note_error("a_reset_apb_pready: apb_pready high in reset");
   a_reset_irq :
-  assert property (@(posedge clk) !rst_n |-> !irq)
+  assert property (@(posedge clk) reset_seen_q |-> !irq)
   else note_error("a_reset_irq: irq high in reset");
 
   // Testbench side quiet in reset

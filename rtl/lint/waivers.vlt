@@ -28,3 +28,25 @@ lint_off -rule VARHIDDEN -file "*rtl/if/sx_epoch_if.sv" -match "*'epoch'*"
 // lower lanes have no neighbour to feed.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/shift/sx_shift_network.sv" -match "*'high_tap'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/shift/sx_shift_network.sv" -match "*'low_tap'*"
+
+// Interface fields that the shipped top carries but no unit reads:
+// APB byte strobes and protection are ignored by the register map.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/sx_apb_if.sv" -match "*'pstrb'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/sx_apb_if.sv" -match "*'pprot'*"
+// Writes use one ID, and only the error bit of a response changes the outcome.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/sx_axi_if.sv" -match "*'bid'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/sx_axi_if.sv" -match "*'bresp'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/sx_axi_if.sv" -match "*'rresp'*"
+// The combiner follows code-block order itself; the tag is for checkers.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/sx_ibuf_if.sv" -match "*'full_tag'*"
+// The output unit reads only the fields of the code-block record it needs.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/sx_check_if.sv" -match "*'req_cb'*"
+// The array frames a layer by p1_first and the shifted column by p1_valid,
+// and the sequencer matches layer reports by order.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/sx_np_if.sv" -match "*'p1_last'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/sx_np_if.sv" -match "*'done_slot'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/sx_lanes_if.sv" -match "*'valid'*"
+// Group tests rotate within 16 lanes and take the offset from bits 8:5.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/sx_lane_test_if.sv" -match "*'rotate'*"
+// The epoch manager keeps four epochs and indexes them by the low bits.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/sx_drain_if.sv" -match "*'epoch'*"

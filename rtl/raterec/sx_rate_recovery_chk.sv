@@ -66,9 +66,11 @@ module sx_rate_recovery_chk
   a_full_room :
   assert property (@(posedge clk) disable iff (!rst_n) full_push |-> full_push_ready);
 
-  // The combiner reads and releases only buffers it holds
+  // The combiner reads and releases only buffers it holds, and may read a
+  // buffer in the cycle it takes it
   a_read_handed :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_en |-> handed[rd_buffer]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_en |-> handed[rd_buffer] || (full_valid && full_ready && (full_buffer == rd_buffer)));
 
   a_release_handed :
   assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> handed[release_buffer]);

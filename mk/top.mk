@@ -1,0 +1,4 @@
+# Shipped tops
+
+LINT_TOPS += sx_ldpc_inline
+ELAB_TOPS += sx_ldpc_inline

@@ -1,0 +1,2 @@
+rtl/top/sx_ldpc_core.sv
+rtl/top/sx_ldpc_inline.sv

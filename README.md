@@ -25,51 +25,87 @@ works, and results become final only after a passing test sweep.
 
 The interface is specified in `doc/interface.rst`, the register map in
 `doc/registers.csv` (with the generated C header `sw/include/sx_ldpc_regs.h`),
-and the design review in `doc/design_review.rst`.
+the design review in `doc/design_review.rst`, the reference model and
+testbench in `doc/verification.rst` and `doc/verification_tb.rst`.
 
 ## Status
 
-This repository holds the shared definitions of the block and the units that
-pass their own tests. The inline top `sx_ldpc_inline` is not assembled yet, so
-nothing decodes end to end.
+All ten units have RTL and pass their own unit tests. They are assembled in
+`sx_ldpc_core` and the inline top `sx_ldpc_inline`, which lint clean. The
+lookaside variant is not built.
 
-Working and tested:
-- the shared package, the interfaces between units and the RAM wrappers with
-  their mapping to the ASAP7 register-file and RAM macros;
-- the synchronous FIFO (`make test`, case `test-common/fifo_random`);
-- the register map source, the C header and the SystemVerilog register
-  constants, kept current by `make lint`;
-- the base-graph, lifting-size, CRC and layer-order tables, generated from
-  py3gpp by `scripts/gen_tables.py` and `scripts/schedule.py`, and their ROM
-  wrappers, read back entry by entry and compared with py3gpp (`make test`,
-  target `test-rom`);
-- the LLR intake (`sx_llr_intake`: stream framing, code-block split with
-  unequal E, chunked de-interleaving for every Qm, short and long packets) and
-  rate recovery (`sx_rate_recovery`: filler skip, wrap at a truncated Ncb,
-  saturating accumulation in the specified order with forwarding, double
-  intake buffers), tested together against a Python model of the
-  specification and against py3gpp where nothing saturates (`make test`,
-  target `test-raterec`).
+Working and tested (`make test` unless noted):
+- job front end (`test-front`): the register map, the 32-entry job queue,
+  the TS 38.212 parameter calculator against a Python reference on 2,400
+  random descriptors, validation, dispatch, status table and interrupt;
+- LLR intake and rate recovery (`test-raterec`): framing, the code-block split
+  with unequal E, de-interleaving for every Qm, filler skip, wrap at a
+  truncated Ncb, saturating accumulation in the specified order, compared with
+  a Python model and with py3gpp where nothing saturates;
+- HARQ combiner, context table and soft-buffer DMA (`test-harq`): the combine
+  pass, 16 outstanding reads with out-of-order return, 24 reserved slots, the
+  ping-pong halves, commit and abort, SLVERR on reads and writes;
+- LLR store (`test-store`) and CRC and output (`test-out`);
+- shift network (`test-shift`) and node-processor array (`test-np`) at full
+  and half width, with disabled groups and the group test access;
+- layer sequencer (`test-seq`), and the decode loop of sequencer, shift
+  network and array decoding code blocks bit-exactly against the reference
+  model (`test-seq-loop`);
+- online test and repair (`test-online`) against behavioural models of its
+  neighbours;
+- the generated base-graph, lifting-size, CRC and layer-order tables, read
+  back through the ROMs and compared with py3gpp (`test-rom`);
+- the bit-exact reference model against py3gpp (`test-model`);
+- the testbench's bus-functional models (`test-bfm`).
 
 ## Results
 
-Iteration time predicted by the layer scheduling model (`make schedule`,
-report in `doc/schedule_report.txt`). The model counts one circulant a cycle,
-6 cycles from a layer's last read to its first write and strict hazard stalls.
-It does not depend on Zc, so it holds for Zc of 384, 208 and 36. These are
-model figures, not yet measured on RTL.
+Every figure names the make target that measured it. Targets are the
+requirements' figures.
+
+Iteration time on RTL, steady state, for Zc of 384, 208 and 36 alike
+(`make test-seq`; the schedule model of `make schedule` agrees):
 
 | Rate | BG1 cycles / target | BG2 cycles / target |
 |---|---|---|
-| 1/3 | 344 / 363.6 | 144 / 149.1 |
+| 1/3 | 345 / 363.6 | 144 / 149.1 |
 | 1/2 | 227 / 247.0 | 90 / 100.7 |
 | 2/3 | 158 / 174.4 | 59 / 73.2 |
-| 0.9 | 83 / 102.9 | 40 / 55.6 |
+| 0.9 | 83 / 102.9 | 41 / 55.6 |
 
-Intake rate of the LLR intake and rate recovery alone, from the first to the
-last accepted beat of a long job (`make test`, target `test-raterec`): 62.9
-to 63.4 LLRs a clock against the target of 64, depending on Qm. The combine
-pass is not included yet.
+Intake rate against the target of 64 LLRs a clock, 200-cycle read latency:
+
+| Path | No write backpressure | 20 % write backpressure | Target |
+|---|---|---|---|
+| intake and rate recovery (`make test-raterec`) | 62.9 to 63.4 | not applicable | 64 |
+| combiner, new data (`make test-harq`) | 63.3 | 50.7 | 64 |
+| combiner, retransmission (`make test-harq`) | 60.9 | 48.7 | 64 |
+| combiner, repetition (`make test-harq`) | 68.1 | 66.9 | 64 |
+
+Fixed-point loss at 10 % BLER, 8 iterations, 1,000 blocks a point, model
+minus py3gpp's floating-point layered decoder (`make fxloss`, outside CI):
+
+| Configuration | Loss (dB) | Target (dB) |
+|---|---|---|
+| BG1 Zc 104, rate 1/3 | -1.21 | 0.25 |
+| BG1 Zc 64, rate 1/2 | -0.96 | 0.25 |
+| BG1 Zc 36, rate 8/9 | -0.22 | 0.25 |
+| BG2 Zc 104, rate 1/5 | -1.08 | 0.25 |
+| BG2 Zc 52, rate 1/2 | -0.50 | 0.25 |
+| BG2 Zc 20, rate 2/3 | -0.21 | 0.25 |
+
+py3gpp's default algorithm is min-sum without correction. Against its
+normalized min-sum (0.75) the model is within +0.03 dB on the same six
+configurations. The LLR scale and the offset were chosen on five of these
+configurations, so the figures are not independent of that choice.
+
+Other figures:
+- sweep time: 17,498 cycles at 75.7 % decoder load against 250,000
+  (`make test-online`, with behavioural models of the other units);
+- code-block CRC check on the largest code block: 79 cycles
+  (`make test-out`);
+- parameter calculator: a new job every 30 cycles, 120 cycles latency
+  (`make test-front`).
 
 ## Running
 
@@ -81,34 +117,52 @@ make lint elab test
 `make test` ends with a line `N passed, N failed`. Test cases listed in
 `dv/known_issues.txt` are reported but do not fail the run. CI runs
 `.ci/run`, which installs what it needs and calls `make lint elab test`.
+Outside CI: `make schedule` (layer orders and their stall report),
+`make fxloss`, `make model` (protocol models with rumur).
 
 ## Known issues
 
-- Intake rate: the intake and rate recovery sustain 62.9 to 63.4 LLRs a clock
-  against 64 (`test-raterec`). A code block's partial last chunk costs Qm
-  cycles, a run across the filler start or the wrap costs one more cycle, and
-  the first job waits about 40 cycles for its row start positions.
-- Not built yet: the units of the decoder other than the intake and rate
-  recovery (job front end, HARQ combiner, LLR store, shift network, node-processor array,
-  layer sequencer, CRC and output, online test and repair), the inline and
-  lookaside tops, and the top-level testbench.
-- The lookaside variant's descriptor ring and completion formats are not
-  specified yet.
+- Top-level tests of `sx_ldpc_inline` do not run in CI yet (`make test-top`
+  exists).
+- Intake rate misses the target of 64 LLRs a clock (table above). The intake
+  loses a cycle per row at the filler start and the wrap and Qm cycles on a
+  code block's partial last chunk. The combiner idles about 4 cycles a code
+  block in the bank hand-over. With 20 % of write cycles refused the write
+  channel carries at most 0.8 beats a cycle.
 - Active-row sets with gaps (rv 2 and rv 3 retransmissions) miss the
   iteration-time target in the scheduling model on many sets, because they
   walk the order of the gapless set and skip rows (`make schedule`: BG1 rows
-  0-6 and 36-45 take 173 cycles against 172.2, BG2 rows 0-5 and 25-41 take 156
-  against 138.1).
-- The scheduling model does not hold the next iteration's writes for the
-  syndrome decision, and the time available for it is as short as one cycle
-  on BG1 with four active rows, so RTL stalls there are not yet counted.
-- The layer-order ROM is large (about 148 kbit, about 24,000 generic cells).
-- No target of the requirements has been measured on RTL yet (iteration time, intake
-  rate, fixed-point loss, test quality, clock).
+  0-6 and 36-45 take 173 cycles against 172.2).
+- The layer-order ROM is large (about 148 kbit).
+- The lookaside variant is not built.
+- Test quality is not measured (no kyupy run). The group test cannot exercise
+  the shifter wires that enter a group from other groups, so the 95 % target
+  for one lane and its shifter slice is likely missed.
+- The stored sweep signature comes from a Python model of the group test and
+  has not been run through the real shift network and array.
+- The output unit has no source for the trailer's error flags other than the
+  array-failed outcome, so short, long and soft-buffer error flags appear only
+  in the status table.
+- A job cancelled by an abort can leave the output ahead of the abort message
+  when no decoded result awaits its commit.
+- The epoch manager cannot see a job start still waiting at the context table
+  and relies on the front end answering within 8 cycles.
+- The behaviour of a job that reads in place a pending half with a write
+  error is not specified.
+- The reference model applies one coverage per transmission and refuses jobs
+  whose two E values cover different columns, while the RTL takes each code
+  block's active rows from its own transmission, as specified.
+- No synthesis, timing or layout figures yet. Coverage, formal proofs and the
+  mutant table are not built yet.
+- `make lint elab test` takes longer than the ten-minute aim on a loaded
+  machine.
+- Several unit tests compare against a Python reference written by the same
+  designer as the RTL. The reference model and the testbench were written from
+  the specification alone.
 
 ## Packages
 
 Python packages pinned in `requirements.txt`: numpy, scipy, py3gpp (tables,
 encoding, rate matching and the floating-point decoder) and kyupy (stuck-at
 fault simulation). Tools: Verilator, slang, Yosys, Icarus Verilog, Verible and
-rumur.
+rumur. py3gpp 0.6.0 needed workarounds, listed in `doc/verification.rst`.
