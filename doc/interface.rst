@@ -628,8 +628,9 @@ An epoch has drained when every code block of its jobs has been decoded and
 read out and every soft-buffer write of its jobs has a write response. It
 commits when a test sweep that started after it drained passes. Commit flips
 the context of every slot pending in that epoch (with the write-error rule
-above), sets the epoch's jobs to committed, raises COMMIT, and sends a commit
-message after the epoch's last result. Epochs commit in order.
+above), sets the epoch's jobs to committed, raises COMMIT, and sends a commit message after the epoch's last result. The
+status table shows the epoch's jobs committed before the commit message is
+sent. Epochs commit in order.
 
 A failing sweep marks the failing group failed and aborts every uncommitted
 epoch. No job starts until the abort completes. Every job still queued is

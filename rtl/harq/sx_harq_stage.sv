@@ -105,6 +105,7 @@ module sx_harq_stage
   assign zc = plan.zc;
   assign emit_mask = (cb_r < plan.r_high) ? plan.emit_low : plan.emit_high;
   assign load.claim_valid = live && (cb_state == CB_CLAIM) && st_valid && st_beat.meta.cb_first;
+  assign load.claim_zc = plans[st_beat.meta.plan].zc;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -4,23 +4,25 @@ interface sx_load_if
   import sx_pkg::*;
 ();
   // Bank claim; the store clears the bank it grants
-  logic                         claim_valid;
-  logic                         claim_ready;
+  logic                               claim_valid;
+  logic                               claim_ready;
+  zc_t                                claim_zc;
 
   // Column write in logical lanes, one column per cycle
-  logic                         col_valid;
-  logic                         col_ready;
-  col_t                         col;
-  logic [ZC_MAX-1:0][LLR_W-1:0] col_data;
+  logic                               col_valid;
+  logic                               col_ready;
+  col_t                               col;
+  logic       [ZC_MAX-1:0][LLR_W-1:0] col_data;
 
   // Load complete, with the parameters the decoder needs
-  logic                         done_valid;
-  logic                         done_ready;
-  decode_cb_t                   done_cb;
+  logic                               done_valid;
+  logic                               done_ready;
+  decode_cb_t                         done_cb;
 
   modport loader(
       output claim_valid,
       input claim_ready,
+      output claim_zc,
       output col_valid,
       input col_ready,
       output col,
@@ -33,6 +35,7 @@ interface sx_load_if
   modport store(
       input claim_valid,
       output claim_ready,
+      input claim_zc,
       input col_valid,
       output col_ready,
       input col,

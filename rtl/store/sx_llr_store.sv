@@ -127,13 +127,12 @@ module sx_llr_store
     end
   end
 
-  // The loader drives done_cb for the whole load, so the lifting size that
-  // decides the half-width split is taken from it at the claim.
+  // Take the lifting size that decides the half-width split at the claim
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       load_zc <= '0;
     end else if (claim) begin
-      load_zc <= load.done_cb.zc;
+      load_zc <= load.claim_zc;
     end
   end
 

@@ -207,9 +207,7 @@ module sx_llr_store_chk
 
   // The loader keeps the lifting size from the claim to the done
   a_load_zc_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) loading && !$past(
-      claim
-  ) |-> done_zc == load_zc);
+  assert property (@(posedge clk) disable iff (!rst_n) loading && done_valid |-> done_zc == load_zc);
 
   // A bank's lane layout follows the repair map it was loaded with
   a_map_stable :

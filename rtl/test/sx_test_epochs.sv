@@ -324,7 +324,7 @@ module sx_test_epochs
       msg_valid_q <= 1'b0;
       if (seq == SEQ_COMMIT && !commit_step) begin
         ctx_valid_q <= !ctx_done && !ctx_take;
-        msg_valid_q <= !msg_done && !msg_take;
+        msg_valid_q <= !msg_done && !msg_take && (ctx_done || ctx_take);
       end
       if (seq == SEQ_ABORT_CTX) ctx_valid_q <= !ctx_take;
       if (seq == SEQ_ABORT_MSG) msg_valid_q <= !msg_take;
@@ -383,8 +383,10 @@ module sx_test_epochs
       start_allowed_q <= (seq == SEQ_IDLE || seq == SEQ_COMMIT) && !close_pending &&
           (mode != MODE_FAILED) && (uncommitted < AGE_W'(EPOCHS_OPEN_MAX)) &&
           !(open_now && uncommitted == AGE_W'(EPOCHS_OPEN_MAX - 1));
-      commit_valid_q <= commit_step;
-      if (commit_step) commit_epoch_q <= oldest;
+      // Mark the jobs committed with the context flip, so that the status
+      // table shows the commit before its message leaves
+      commit_valid_q <= (seq == SEQ_COMMIT) && ctx_take;
+      if ((seq == SEQ_COMMIT) && ctx_take) commit_epoch_q <= oldest;
       abort_valid_q <= (seq == SEQ_ABORT_SIGNAL);
       if (seq == SEQ_ABORT_SIGNAL) begin
         cancel_active_q <= 1'b1;

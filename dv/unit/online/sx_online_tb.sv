@@ -86,6 +86,7 @@ module sx_online_tb;
   int epoch_state[EPOCHS_MAX];  // 0 none, 1 uncommitted, 2 committed, 3 aborted
   int epochs_opened;  // absolute count of epochs that took a job
   int next_commit;  // absolute number of the next epoch to commit
+  int next_commit_message;  // and of the next commit message
   int last_abs_epoch;
 
   // Sweeps
@@ -520,8 +521,9 @@ module sx_online_tb;
         int e;
         e = abs_epoch(int'(msg_bus.epoch));
         if (logic'(msg_bus.action) == 1'b0) begin
-          if (e != next_commit)
-            fail($sformatf("commit message for %0d, expected %0d", e, next_commit));
+          if (e != next_commit_message)
+            fail($sformatf("commit message for %0d, expected %0d", e, next_commit_message));
+          next_commit_message = e + 1;
           stream_kind.push_back(1);
           stream_value.push_back(e);
         end else begin
@@ -553,6 +555,7 @@ module sx_online_tb;
           end
         end
         next_commit = epochs_opened;
+        next_commit_message = epochs_opened;
         aborted_any = 1;
       end
 
@@ -682,6 +685,7 @@ module sx_online_tb;
     end
     epochs_opened = 0;
     next_commit = 0;
+    next_commit_message = 0;
     last_abs_epoch = 0;
     sweep_start_time = -1;
     sweep_pass_time = -1;

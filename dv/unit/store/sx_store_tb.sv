@@ -153,6 +153,7 @@ module sx_store_tb;
           load_if.done_cb       = '0;
           load_if.done_cb.zc    = zc_t'(record[20:12]);
           load_if.done_cb.tag.r = cb_t'(record[11:4]);
+          load_if.claim_zc      = zc_t'(record[20:12]);
           load_if.claim_valid   = 1'b1;
           wait_ready(load_if.claim_ready);
           load_if.claim_valid = 1'b0;
