@@ -44,7 +44,7 @@ test:
 	@rm -rf $(RESULTS) && mkdir -p $(RESULTS)
 	@status=0; for t in $(TEST_TARGETS); do \
 		echo "== $$t"; \
-		$(MAKE) --no-print-directory $$t || status=1; \
+		$(MAKE) --no-print-directory $$t; echo $$? > $(RESULTS)/$$t.rc; \
 	done; \
 	$(PYTHON) scripts/test_summary.py --results $(RESULTS) \
 		--targets "$(TEST_TARGETS)" --known dv/known_issues.txt || status=1; \

@@ -1,6 +1,6 @@
 # Testbench self-tests and top-level tests
 
-TEST_TARGETS += test-bfm
+TEST_TARGETS += test-bfm test-top
 
 TB_BUILD  := $(BUILD)/tb
 TB_TOP_F  ?= rtl/sx_ldpc_inline.f
@@ -17,6 +17,10 @@ TB_SIM_FLAGS := --binary --timing --assert --x-initial unique --x-assign unique 
 # C++ file without optimization and with little loop unrolling.
 TB_QUICK_FLAGS := $(TB_SIM_FLAGS) --unroll-count 4 \
 	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 VM_PARALLEL_BUILDS=0"
+
+# The top-level cases are short, so the full design builds with little C++
+# optimization to halve its compile time.
+TB_TOP_FLAGS := $(TB_SIM_FLAGS) -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 TB_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+1
 
@@ -61,7 +65,7 @@ test-top:
 	@rm -rf $(TB_BUILD)/top
 	@mkdir -p $(TB_BUILD)/top $(RESULTS)
 	@echo "test-top: building sx_tb_top on $(TB_TOP_F)"
-	@if $(VERILATOR) $(TB_SIM_FLAGS) -Mdir $(TB_BUILD)/top/obj -o sim -f $(TB_TOP_F) $(TB_CHK_F) \
+	@if $(VERILATOR) $(TB_TOP_FLAGS) -Mdir $(TB_BUILD)/top/obj -o sim -f $(TB_TOP_F) $(TB_CHK_F) \
 		-f dv/tb/tb.f --top-module sx_tb_top > $(TB_BUILD)/top/build.log 2>&1; then \
 		$(PYTHON) dv/tb/run_cases.py --sim $(TB_BUILD)/top/obj/sim --tests dv/tb/top_tests.txt \
 			--cases $(TB_BUILD)/top/cases \

@@ -42,6 +42,11 @@ def main():
         if not lines:
             missing.append(target)
             continue
+        code_file = pathlib.Path(args.results) / f"{target}.rc"
+        code = code_file.read_text().strip() if code_file.exists() else "0"
+        if code != "0" and not any(f and f[0] == "FAIL" for f in lines):
+            print(f"{target} exited with {code} but reported no failing case")
+            missing.append(target)
         for fields in lines:
             if len(fields) < 2 or fields[0] not in ("PASS", "FAIL"):
                 print(f"unparsed result line in {result}: {' '.join(fields)}")

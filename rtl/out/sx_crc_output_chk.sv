@@ -118,8 +118,14 @@ module sx_crc_output_chk
       res_tlast
   ));
 
+  // Check the stream only after a clock edge that saw reset, because the
+  // state before the first reset is arbitrary
+  logic reset_seen_q = 1'b0;
+
+  always_ff @(posedge clk) reset_seen_q <= !rst_n;
+
   a_res_reset :
-  assert property (@(posedge clk) !$past(rst_n) |-> !res_tvalid);
+  assert property (@(posedge clk) reset_seen_q |-> !res_tvalid);
 
   // The result queue and the job result queue always have room, and no
   // trailer report is lost
