@@ -31,8 +31,15 @@ testbench in `doc/verification.rst` and `doc/verification_tb.rst`.
 ## Status
 
 All ten units have RTL and pass their own unit tests. They are assembled in
-`sx_ldpc_core` and the inline top `sx_ldpc_inline`, which lint clean. The
-lookaside variant is not built.
+`sx_ldpc_core` and the inline top `sx_ldpc_inline`, which lints and
+elaborates clean and decodes base graph 2 and base graph 1 jobs end to end
+under the top-level testbench, with results released by commit messages. Of
+the top-level cases (`make test-top`, part of `make test`), 37 pass,
+including the smoke suite with 20 % backpressure and 200-cycle read latency,
+reset in mid-traffic, limited buffer on both base graphs, the DR-1 runs, a
+HARQ mismatch, active rows with gaps and base-graph switches. The others are
+listed in `dv/known_issues.txt` with their reason. The lookaside variant is
+not built.
 
 Working and tested (`make test` unless noted):
 - job front end (`test-front`): the register map, the 32-entry job queue,
@@ -122,8 +129,18 @@ Outside CI: `make schedule` (layer orders and their stall report),
 
 ## Known issues
 
-- Top-level tests of `sx_ldpc_inline` do not run in CI yet (`make test-top`
-  exists).
+- Top-level cases that fail (`make test-top`, listed in
+  `dv/known_issues.txt`): in 10 cases a code block that the model decodes
+  (zero syndrome, passing CRC) is reported failed, among them the review case
+  of a block that becomes a codeword in its last allowed iteration; in 7 the
+  trailer lacks the length or soft-buffer error flags, because the output
+  unit has no source for them; in 5 STATUS still counts outstanding jobs at
+  the end, because some handles are not freed after rejected jobs; in 2 the
+  iteration count differs from the model.
+- Top-level per-job iteration time misses the target in 56 of 76 measured
+  jobs. The figure counts each code block's start-up, readout and read-only
+  pass, and the RTL unit measurement (`test-seq`) meets the target at every
+  measured point.
 - Intake rate misses the target of 64 LLRs a clock (table above). The intake
   loses a cycle per row at the filler start and the wrap and Qm cycles on a
   code block's partial last chunk. The combiner idles about 4 cycles a code
@@ -152,10 +169,16 @@ Outside CI: `make schedule` (layer orders and their stall report),
 - The reference model applies one coverage per transmission and refuses jobs
   whose two E values cover different columns, while the RTL takes each code
   block's active rows from its own transmission, as specified.
-- No synthesis, timing or layout figures yet. Coverage, formal proofs and the
-  mutant table are not built yet.
-- `make lint elab test` takes longer than the ten-minute aim on a loaded
-  machine.
+- No synthesis, timing or layout figures yet. Coverage and formal proofs are
+  not built yet.
+- The mutant table (`dv/mutants/table.csv`, deliberate test bugs applied to
+  copies by `make mutants`) is drawn but not in CI. Of its 30 rows, 18 were
+  killed and 1 survived (row 03 in the front end's multiplier) in a partial
+  run; rows 05, 14, 19 and 20 no longer apply because their lines moved, row
+  02 does not build, and the rest were not run. No run on an unchanged copy
+  was made first.
+- `make lint elab test` takes about 35 minutes on a loaded 8-core machine
+  against the ten-minute aim.
 - Several unit tests compare against a Python reference written by the same
   designer as the RTL. The reference model and the testbench were written from
   the specification alone.
