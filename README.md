@@ -130,14 +130,15 @@ Outside CI: `make schedule` (layer orders and their stall report),
 ## Known issues
 
 - Top-level cases that fail (`make test-top`, listed in
-  `dv/known_issues.txt`): in 10 cases a code block that the model decodes
+  `dv/known_issues.txt`): in 11 cases a code block that the model decodes
   (zero syndrome, passing CRC) is reported failed, among them the review case
   of a block that becomes a codeword in its last allowed iteration; in 7 the
   trailer lacks the length or soft-buffer error flags, because the output
   unit has no source for them; in 5 STATUS still counts outstanding jobs at
   the end, because some handles are not freed after rejected jobs; in 2 the
-  iteration count differs from the model.
-- Top-level per-job iteration time misses the target in 56 of 76 measured
+  iteration count differs from the model. The top-level intake rate is below
+  64 LLRs a clock in all 9 measured runs (52.5 to 63.7).
+- Top-level per-job iteration time misses the target in 56 of 75 measured
   jobs. The figure counts each code block's start-up, readout and read-only
   pass, and the RTL unit measurement (`test-seq`) meets the target at every
   measured point.
