@@ -132,7 +132,7 @@ Outside CI: `make schedule` (layer orders and their stall report),
 - Top-level cases that fail (`make test-top`, listed in
   `dv/known_issues.txt`): in 11 cases a code block that the model decodes
   (zero syndrome, passing CRC) is reported failed, among them the review case
-  of a block that becomes a codeword in its last allowed iteration; in 7 the
+  of a block that becomes a codeword in its last allowed iteration; in 8 the
   trailer lacks the length or soft-buffer error flags, because the output
   unit has no source for them; in 5 STATUS still counts outstanding jobs at
   the end, because some handles are not freed after rejected jobs; in 2 the
