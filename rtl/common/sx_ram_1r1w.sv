@@ -73,11 +73,11 @@ module sx_ram_1r1w #(
         fakeregfile_128x64 u_tile (
             .rclk     (clk),
             .ren_in   (row_rd),
-            .raddr_in (rd_addr[TILE_ADDR_W-1:0]),
+            .raddr_in (TILE_ADDR_W'(rd_addr)),
             .rdata_out(tile_rdata[row][col*TILE_WIDTH+:TILE_WIDTH]),
             .wclk     (clk),
             .wen_in   (row_wr),
-            .waddr_in (wr_addr[TILE_ADDR_W-1:0]),
+            .waddr_in (TILE_ADDR_W'(wr_addr)),
             .wdata_in (wdata_padded[col*TILE_WIDTH+:TILE_WIDTH]),
             .wmask_in ({TILE_WIDTH{1'b1}})
         );

@@ -68,7 +68,7 @@ module sx_ram_1rw #(
             .clk    (clk),
             .ce_in  (row_en),
             .we_in  (wr_en),
-            .addr_in(addr[TILE_ADDR_W-1:0]),
+            .addr_in(TILE_ADDR_W'(addr)),
             .wd_in  (wdata_padded[col*TILE_WIDTH+:TILE_WIDTH]),
             .rd_out (tile_rdata[row][col*TILE_WIDTH+:TILE_WIDTH])
         );
