@@ -1,0 +1,67 @@
+# Synthesis and layout on ASAP7 (outside CI)
+
+SYN_BUILD    := $(BUILD)/syn
+SYN_DIR      := syn
+SYN_UNITS_PY := $(PYTHON) $(SYN_DIR)/units.py
+
+# Unit tops from the shipped file list, or a list given on the command line
+UNITS     ?= $(shell $(SYN_UNITS_PY) units --filelist $(RTL_F))
+PNR_UNIT  ?= sx_rate_recovery
+PNR_CORES ?= $(shell nproc)
+
+# A unit with interface ports is built through its flat wrapper
+syn_top = $(if $(wildcard $(SYN_DIR)/wrappers/$(1)_flat.sv),$(1)_flat,$(1))
+syn_wrapper = $(wildcard $(SYN_DIR)/wrappers/$(1)_flat.sv)
+
+.PHONY: synth pnr syn-tools
+
+syn-tools:
+	@if [ -z "$(FLOW_HOME)" ] || [ ! -f "$(FLOW_HOME)/Makefile" ]; then \
+		echo "syn: FLOW_HOME must name the OpenROAD flow directory (flow/ of OpenROAD-flow-scripts)"; \
+		exit 1; fi
+	@for tool in $(YOSYS) openroad sta; do \
+		command -v $$tool > /dev/null || { echo "syn: $$tool not found"; exit 1; }; done
+
+# Units run as separate jobs, so make -j2 synth builds two at a time
+synth: syn-tools
+	@mkdir -p $(SYN_BUILD)
+	@echo "synth: units $(UNITS)"
+	@status=0; \
+	$(MAKE) --no-print-directory -k $(addprefix syn-unit-,$(UNITS)) || status=1; \
+	$(PYTHON) $(SYN_DIR)/synth.py summary --build $(SYN_BUILD) --units "$(UNITS)" || status=1; \
+	exit $$status
+
+syn-unit-%:
+	@$(PYTHON) $(SYN_DIR)/synth.py unit --unit $* --top $(call syn_top,$*) \
+		--wrapper "$(call syn_wrapper,$*)" --filelist $(RTL_F) --flow-home $(FLOW_HOME) \
+		--yosys $(YOSYS) --build $(SYN_BUILD)/$*
+
+PNR_WORK    := $(abspath $(SYN_BUILD)/pnr/$(PNR_UNIT))
+PNR_TOP     := $(call syn_top,$(PNR_UNIT))
+PNR_SOURCES  = $(shell $(SYN_UNITS_PY) sources --filelist $(RTL_F)) $(call syn_wrapper,$(PNR_UNIT))
+
+PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(abspath $(SYN_DIR)/config.mk) WORK_HOME=$(PNR_WORK) \
+	NUM_CORES=$(PNR_CORES) SX_SYN_DIR=$(abspath $(SYN_DIR)) \
+	SX_PNR_TOP=$(PNR_TOP) SX_PNR_NICKNAME=$(PNR_UNIT) \
+	SX_PNR_SOURCES="$(addprefix $(PNR_WORK)/src/,$(notdir $(PNR_SOURCES)))"
+
+# The flow runs on a copy of the sources, so later edits cannot reach it
+pnr: syn-tools
+	@echo "pnr: $(PNR_UNIT) as $(PNR_TOP) on $(PNR_CORES) cores, work in $(PNR_WORK)"
+	@rm -rf $(PNR_WORK) && mkdir -p $(PNR_WORK)/src
+	@cp $(PNR_SOURCES) $(PNR_WORK)/src/
+	@echo "pnr: running the OpenROAD flow, log in $(PNR_WORK)/flow.log"
+	@$(PNR_FLOW) finish > $(PNR_WORK)/flow.log 2>&1 \
+		|| { tail -40 $(PNR_WORK)/flow.log; echo "pnr: $(PNR_UNIT) FAILED (flow stopped)"; exit 1; }
+	@$(MAKE) --no-print-directory pnr-check
+
+# Check a finished layout again without rerunning the flow
+.PHONY: pnr-check
+pnr-check:
+	@echo "pnr: checking the routed design, log in $(PNR_WORK)/check.log"
+	@rm -f $(PNR_WORK)/pnr_check.rpt
+	@$(PNR_FLOW) run RUN_SCRIPT=$(abspath $(SYN_DIR)/pnr_check.tcl) \
+		SX_PNR_REPORT=$(PNR_WORK)/pnr_check.rpt > $(PNR_WORK)/check.log 2>&1 \
+		|| { tail -20 $(PNR_WORK)/check.log; echo "pnr: $(PNR_UNIT) FAILED (check did not run)"; exit 1; }
+	@$(PYTHON) $(SYN_DIR)/pnr_check.py --work $(PNR_WORK) --unit $(PNR_UNIT)

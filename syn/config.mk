@@ -1,0 +1,40 @@
+# OpenROAD flow configuration for one unit
+
+# Unit from mk/syn.mk
+export PLATFORM         = asap7
+export DESIGN_NAME      = $(SX_PNR_TOP)
+export DESIGN_NICKNAME  = $(SX_PNR_NICKNAME)
+
+# Sources
+export VERILOG_FILES      = $(SX_PNR_SOURCES)
+export VERILOG_DEFINES    = -D SX_ASAP7_MACROS
+export SDC_FILE           = $(SX_SYN_DIR)/constraint.sdc
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+
+# The flow counts constant tables against this limit although they map to
+# gates. make synth refuses a written array past 4,096 bits that is not on a
+# macro, so the limit here is raised to admit the tables. The largest one, in
+# the layer sequencer, holds 81,920 bits.
+export SYNTH_MEMORY_MAX_BITS = 262144
+
+# Leave the adders to the generic mapping
+export ADDER_MAP_FILE =
+
+# RAM macros behind sx_ram_1r1w and sx_ram_1rw
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \
+                         $(PLATFORM_DIR)/lef/fakeram7_64x256.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib
+export GDS_ALLOW_EMPTY = fake.*
+
+# Corners
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan
+export CORE_UTILIZATION = 35
+export PLACE_DENSITY    = 0.55
+export MACRO_PLACE_HALO = 2 2

@@ -1,0 +1,225 @@
+#!/usr/bin/env python3
+"""Synthesize unit tops on ASAP7 and summarize the results."""
+
+import argparse
+import os
+import pathlib
+import re
+import resource
+import subprocess
+import sys
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+import units  # noqa: E402
+
+SYN_DIR = pathlib.Path(__file__).resolve().parent
+CLOCK_PS = 3000
+MEMORY_MAX_BITS = 4096
+TIME_LIMIT_S = 3600
+MEMORY_LIMIT_GB = float(os.environ.get("SYN_MEMORY_GB", "10"))
+LIB_GROUPS = ("AO", "INVBUF", "OA", "SEQ", "SIMPLE")
+MACROS = ("fakeregfile_128x64", "fakeram7_64x256")
+DONT_USE = ("*x1p*_ASAP7*", "*xp*_ASAP7*", "SDF*", "ICG*")
+FIELDS = ("cells", "area_um2", "macros", "flops", "rom_bits", "arrival_ps", "slack_ps",
+          "reg_slack_ps", "startpoint", "endpoint")
+
+
+def slow_libraries(flow_home):
+    """Return the slow-corner RVT cell libraries, the flop library and the macro libraries."""
+    lib_dir = pathlib.Path(flow_home) / "platforms" / "asap7" / "lib" / "NLDM"
+    libs = []
+    for group in LIB_GROUPS:
+        found = sorted(lib_dir.glob(f"asap7sc7p5t_{group}_RVT_SS_nldm_2*.lib*"))
+        if len(found) != 1:
+            raise SystemExit(f"synth: expected one {group} slow-corner library in {lib_dir}, found {len(found)}")
+        libs.append(str(found[0]))
+    dff = [lib for lib in libs if "_SEQ_" in lib][0]
+    macros = []
+    for macro in MACROS:
+        path = lib_dir / f"{macro}.lib"
+        if not path.exists():
+            raise SystemExit(f"synth: macro library {path} not found")
+        macros.append(str(path))
+    return libs, dff, macros
+
+
+def cap_memory():
+    """Keep one tool run from taking the memory of a shared machine."""
+    size = int(MEMORY_LIMIT_GB * 2**30)
+    resource.setrlimit(resource.RLIMIT_AS, (size, size))
+
+
+def run(command, log, env, limit):
+    """Run a tool with its output in a log; return the exit code, or None on a time-out."""
+    with open(log, "w") as handle:
+        try:
+            return subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT, env=env,
+                                  timeout=limit, preexec_fn=cap_memory).returncode
+        except subprocess.TimeoutExpired:
+            return None
+
+
+def parse_area(text):
+    """Read the cell count, area, macros and flops from a Yosys stat report."""
+    result = {}
+    cells = re.search(r"^\s*(\d+)\s+(?:\S+\s+)?cells\s*$", text, re.MULTILINE)
+    area = re.search(r"Chip area for (?:top )?module .*?:\s*([0-9.]+)", text)
+    if cells:
+        result["cells"] = int(cells.group(1))
+    if area:
+        result["area_um2"] = float(area.group(1))
+    counts = re.findall(r"^\s*(\d+)\s+(?:[0-9.E+-]+\s+)?([A-Za-z0-9_]+)\s*$", text, re.MULTILINE)
+    if counts:
+        result["macros"] = sum(int(n) for n, name in counts if name in MACROS)
+        result["flops"] = sum(int(n) for n, name in counts if name.startswith("DFF"))
+    return result
+
+
+def parse_timing(text):
+    """Read the worst path and the worst register-to-register slack from OpenSTA."""
+    result = {}
+    paths = re.split(r"^Startpoint:", text, flags=re.MULTILINE)[1:]
+    if paths:
+        first = "Startpoint:" + paths[0]
+        start = re.search(r"Startpoint:\s*(\S+)", first)
+        end = re.search(r"Endpoint:\s*(\S+)", first)
+        arrival = re.search(r"^\s*(-?[0-9.]+)\s+data arrival time", first, re.MULTILINE)
+        slack = re.search(r"^\s*(-?[0-9.]+)\s+slack \((?:MET|VIOLATED)\)", first, re.MULTILINE)
+        if start and end and arrival and slack:
+            result.update(startpoint=start.group(1), endpoint=end.group(1),
+                          arrival_ps=float(arrival.group(1)), slack_ps=float(slack.group(1)))
+    if len(paths) > 1:
+        slack = re.search(r"^\s*(-?[0-9.]+)\s+slack \((?:MET|VIOLATED)\)", paths[1], re.MULTILINE)
+        if slack:
+            result["reg_slack_ps"] = float(slack.group(1))
+    elif "No paths found" in text and paths:
+        result["reg_slack_ps"] = "none"
+    return result
+
+
+def synth_unit(args):
+    out = pathlib.Path(args.build).resolve()
+    out.mkdir(parents=True, exist_ok=True)
+    for old in out.glob("*"):
+        if old.is_file():
+            old.unlink()
+    root = pathlib.Path(".").resolve()
+    sources = [str(root / name) for name in units.sources(args.filelist, root)]
+    if args.wrapper:
+        sources.append(str(root / args.wrapper))
+    libs, dff, macros = slow_libraries(args.flow_home)
+    env = dict(os.environ, TMPDIR="/tmp", TERM="xterm",
+               SX_TOP=args.top, SX_SOURCES=" ".join(sources), SX_LIBS=" ".join(libs),
+               SX_MACRO_LIBS=" ".join(macros), SX_DFF_LIB=dff, SX_DONT_USE=" ".join(DONT_USE),
+               SX_ABC_SCRIPT=str(pathlib.Path(args.flow_home) / "scripts" / "abc_speed.script"),
+               SX_CLOCK_PS=str(CLOCK_PS), SX_SDC=str(SYN_DIR / "constraint.sdc"), SX_OUT=str(out))
+
+    print(f"synth: {args.unit}: Yosys on {args.top}, log in {out}/synth.log", flush=True)
+    code = run([args.yosys, "-c", str(SYN_DIR / "synth.tcl")], out / "synth.log", env, TIME_LIMIT_S)
+    if code != 0:
+        reason = "time-out" if code is None else f"exit {code}"
+        log = (out / "synth.log").read_text(errors="replace").splitlines()
+        print("\n".join(log[-20:]))
+        print(f"synth: {args.unit}: FAILED (Yosys {reason})")
+        return 1
+
+    print(f"synth: {args.unit}: OpenSTA, log in {out}/sta.log", flush=True)
+    code = run(["sta", "-no_init", "-exit", str(SYN_DIR / "synth_sta.tcl")], out / "sta.log", env, TIME_LIMIT_S)
+    if code != 0:
+        reason = "time-out" if code is None else f"exit {code}"
+        print(f"synth: {args.unit}: FAILED (OpenSTA {reason})")
+        return 1
+
+    # Collect the report sections
+    problems = []
+    result = {}
+    for name, parser in (("area.rpt", parse_area), ("timing.rpt", parse_timing)):
+        path = out / name
+        if path.exists():
+            result.update(parser(path.read_text()))
+        else:
+            problems.append(f"no {name}")
+
+    latches = out / "latches.rpt"
+    found = re.search(r"(\d+) objects", latches.read_text()) if latches.exists() else None
+    if found is None:
+        problems.append("no latch count")
+    elif int(found.group(1)) != 0:
+        problems.append(f"{found.group(1)} latches")
+
+    memories = out / "memories.rpt"
+    if not memories.exists() or not memories.read_text().startswith("memories"):
+        problems.append("no memory list")
+    else:
+        rom_bits = 0
+        for line in memories.read_text().splitlines()[1:]:
+            words = int(line.split()[-5])
+            kind, bits = line.split()[-2], int(line.split()[-1])
+            if kind == "rom":
+                rom_bits += bits
+            elif words > 1 and bits > MEMORY_MAX_BITS:
+                problems.append(f"RAM not on a macro: {line}")
+        result["rom_bits"] = rom_bits
+    problems += [f"no {field} in the reports" for field in FIELDS if field not in result]
+
+    lines = [f"unit {args.unit}", f"top {args.top}"]
+    lines += [f"{field} {result[field]}" for field in FIELDS if field in result]
+    lines += [f"problem {problem}" for problem in problems]
+    (out / "summary.txt").write_text("\n".join(lines) + "\n")
+    if problems:
+        print(f"synth: {args.unit}: FAILED ({'; '.join(problems)})")
+        return 1
+    print(f"synth: {args.unit}: {result['cells']} cells, {result['area_um2']:.0f} um2, "
+          f"slack {result['slack_ps']} ps", flush=True)
+    return 0
+
+
+def summary(args):
+    build = pathlib.Path(args.build)
+    header = ("unit", "cells", "flops", "macros", "ROM bits", "area um2", "longest ps", "slack ps",
+              "reg slack ps")
+    rows = []
+    failed = 0
+    for unit in args.units.split():
+        path = build / unit / "summary.txt"
+        fields = {}
+        if path.exists():
+            for line in path.read_text().splitlines():
+                key, _, value = line.partition(" ")
+                fields.setdefault(key, value)
+        if not path.exists() or "problem" in fields or any(f not in fields for f in FIELDS):
+            rows.append((unit, "FAILED", "", "", "", "", "", "", ""))
+            failed += 1
+            continue
+        rows.append((unit, fields["cells"], fields["flops"], fields["macros"], fields["rom_bits"],
+                     f"{float(fields['area_um2']):.0f}", fields["arrival_ps"], fields["slack_ps"],
+                     fields["reg_slack_ps"]))
+    widths = [max(len(str(row[i])) for row in rows + [header]) for i in range(len(header))]
+    print("synth: summary, ASAP7 slow corner, clock 3000 ps")
+    for row in [header] + rows:
+        print("  ".join(str(cell).rjust(width) if i else str(cell).ljust(width)
+                        for i, (cell, width) in enumerate(zip(row, widths))))
+    print(f"synth: {len(rows) - failed} units passed, {failed} failed")
+    return 1 if failed or not rows else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    unit = sub.add_parser("unit")
+    unit.add_argument("--unit", required=True)
+    unit.add_argument("--top", required=True)
+    unit.add_argument("--wrapper", default="")
+    unit.add_argument("--filelist", required=True)
+    unit.add_argument("--flow-home", required=True)
+    unit.add_argument("--yosys", default="yosys")
+    unit.add_argument("--build", required=True)
+    table = sub.add_parser("summary")
+    table.add_argument("--build", required=True)
+    table.add_argument("--units", required=True)
+    args = parser.parse_args()
+    return synth_unit(args) if args.command == "unit" else summary(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
