@@ -106,6 +106,22 @@ normalized min-sum (0.75) the model is within +0.03 dB on the same six
 configurations. The LLR scale and the offset were chosen on five of these
 configurations, so the figures are not independent of that choice.
 
+Synthesis estimate at the slow corner before placement (`make synth`, outside
+CI), 3,000 ps clock:
+
+| Unit | Cells | Slack (ps) |
+|---|---|---|
+| sx_llr_intake | 73,082 | 1,430.7 |
+| sx_rate_recovery | 63,698 | 783.6 |
+| sx_layer_seq (sx_seq_top) | 56,816 | 382.2 |
+| sx_shift_network (sx_shift_top) | 284,242 | 1,102.1 |
+| sx_online_test | 8,250 | 1,367.3 |
+| sx_llr_store | 95,540 | -6,413.6 |
+
+The store's figure comes from an unbuffered address net that drives 252
+macro pins and is not a placed result. The other units and the full top were
+not synthesized in this run.
+
 Other figures:
 - sweep time: 17,498 cycles at 75.7 % decoder load against 250,000
   (`make test-online`, with behavioural models of the other units);
@@ -170,8 +186,15 @@ Outside CI: `make schedule` (layer orders and their stall report),
 - The reference model applies one coverage per transmission and refuses jobs
   whose two E values cover different columns, while the RTL takes each code
   block's active rows from its own transmission, as specified.
-- No synthesis, timing or layout figures yet. Coverage and formal proofs are
-  not built yet.
+- Synthesis (`make synth`) has run on six units only. The job front end, the
+  node-processor array and the full top stopped in elaboration on a RAM
+  wrapper address bug that is now fixed but not rerun. The front end keeps a
+  5,120-bit status array in flops, which the flow refuses. The HARQ combiner
+  synthesized to 178,628 cells at -421.9 ps, with a path from the context
+  request to its ready through the unit. No layout has completed (`make pnr`):
+  rate recovery stopped in detailed placement next to its macros, and most
+  units are well above the size that routes in an hour. No gate-level
+  simulation was run. Coverage and formal proofs are not built yet.
 - The mutant table (`dv/mutants/table.csv`, deliberate test bugs applied to
   copies by `make mutants`) is drawn but not in CI. Of its 30 rows, 18 were
   killed and 1 survived (row 03 in the front end's multiplier) in a partial
