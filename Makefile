@@ -15,9 +15,6 @@ LINT_TOPS    :=
 ELAB_TOPS    :=
 RTL_F        := rtl/sx_ldpc_inline.f
 
-VERILATOR_LINT := $(VERILATOR) --lint-only -Wall --timing -Wno-fatal-unused \
-	rtl/lint/waivers.vlt
-
 include $(sort $(wildcard mk/*.mk))
 
 .PHONY: all setup lint test elab clean help
