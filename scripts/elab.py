@@ -21,6 +21,12 @@ stat
 """
 
 
+def filelist_for(top, default):
+    """A top with its own file list rtl/<top>.f is read with that list."""
+    own = pathlib.Path("rtl") / f"{top}.f"
+    return str(own) if own.exists() else default
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--filelist", required=True)
@@ -40,7 +46,8 @@ def main():
     for top in tops:
         print(f"elab: {top}", flush=True)
         script = build / f"{top}.ys"
-        script.write_text(SCRIPT.format(filelist=args.filelist, top=top, build=build))
+        filelist = filelist_for(top, args.filelist)
+        script.write_text(SCRIPT.format(filelist=filelist, top=top, build=build))
         log = build / f"{top}.log"
         result = subprocess.run(["yosys", "-q", "-l", str(log), "-s", str(script)],
                                 capture_output=True, text=True, env=env)

@@ -20,6 +20,12 @@ def run(name, command, log):
     return True
 
 
+def filelist_for(top, default):
+    """A top with its own file list rtl/<top>.f is read with that list."""
+    own = pathlib.Path("rtl") / f"{top}.f"
+    return str(own) if own.exists() else default
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--filelist", required=True)
@@ -38,15 +44,16 @@ def main():
 
     failures = 0
     for top in tops:
+        filelist = filelist_for(top, args.filelist)
         waivers = [args.waivers]
         if top not in SHIPPED_TOPS:
             waivers.append(args.unit_waivers)
         verilator = [
             "verilator", "--lint-only", "-Wall", "--timing", *waivers,
-            "-f", args.filelist, "--top-module", top,
+            "-f", filelist, "--top-module", top,
         ]
         slang = [
-            "slang", "-f", args.filelist, "--top", top, "-Wextra", "-Werror",
+            "slang", "-f", filelist, "--top", top, "-Wextra", "-Werror",
             "--error-limit=50", "--allow-toplevel-iface-ports",
         ]
         if not run(f"verilator {top}", verilator, build / f"verilator_{top}.log"):

@@ -1,0 +1,347 @@
+// Lookaside registers and job push
+
+module sx_front_ring_regs
+  import sx_pkg::*;
+  import sx_regs_pkg::*;
+#(
+    parameter int RETRY_CYCLES = 16
+) (
+    input  logic                  clk,
+    input  logic                  rst_n,
+           sx_apb_if.completer    host,
+           sx_apb_if.requester    core,
+    input  logic                  core_irq,
+    output logic                  irq,
+    // Descriptor ring
+    output logic [AXI_ADDR_W-1:6] ring_base,
+    output logic [           3:0] ring_log2,
+    output logic [          10:0] ring_head,
+    input  logic [          10:0] ring_tail,
+    input  logic                  desc_error,
+    // Completion ring
+    output logic [AXI_ADDR_W-1:5] cpl_base,
+    output logic [           3:0] cpl_log2,
+    output logic [          10:0] cpl_tail,
+    input  logic [          10:0] cpl_head,
+    input  logic                  cpl_written,
+    // Job push into the core queue
+    input  logic                  push_valid,
+    input  logic [           3:0][31:0] push_words,
+    output logic                  push_done
+);
+
+  localparam int INDEX_W = 11;
+  localparam int LOG2_MAX = 10;
+  localparam int LOCAL_IRQ_LOW = 6;
+  localparam int LOCAL_IRQ_BITS = 2;
+  localparam int RETRY_W = $clog2(RETRY_CYCLES + 1);
+  localparam int PUSH_STEPS = 5;
+
+  typedef enum logic [1:0] {
+    HOST_IDLE,
+    HOST_LOCAL,
+    HOST_FORWARD,
+    HOST_RESPOND
+  } host_state_e;
+
+  typedef enum logic [1:0] {
+    BUS_IDLE,
+    BUS_SETUP,
+    BUS_ACCESS
+  } bus_state_e;
+
+  typedef enum logic [3:0] {
+    LOCAL_NONE,
+    LOCAL_REFUSE,
+    LOCAL_RING_BASE_LO,
+    LOCAL_RING_BASE_HI,
+    LOCAL_RING_SIZE,
+    LOCAL_RING_HEAD,
+    LOCAL_RING_TAIL,
+    LOCAL_CPL_BASE_LO,
+    LOCAL_CPL_BASE_HI,
+    LOCAL_CPL_SIZE,
+    LOCAL_CPL_HEAD,
+    LOCAL_CPL_TAIL
+  } local_e;
+
+  host_state_e                      host_state;
+  bus_state_e                       bus_state;
+  local_e                           local_decode;
+  local_e                           local_select;
+  logic                             setup;
+  logic                             host_go;
+  logic                             push_go;
+  logic                             bus_host;
+  logic                             host_turn;
+  logic        [APB_ADDR_W-1:0]     host_addr;
+  logic                             host_write;
+  logic        [APB_DATA_W-1:0]     host_wdata;
+  logic        [APB_DATA_W-1:0]     response_data;
+  logic                             response_error;
+  logic                             local_error;
+  logic        [APB_DATA_W-1:0]     local_data;
+  logic                             local_write;
+  logic                             bus_done;
+  logic        [2:0]                push_step;
+  logic        [RETRY_W-1:0]        retry_wait;
+  logic        [APB_ADDR_W-1:0]     push_addr;
+  logic        [APB_DATA_W-1:0]     push_data;
+  logic        [LOCAL_IRQ_BITS-1:0] local_status;
+  logic        [LOCAL_IRQ_BITS-1:0] local_enable;
+  logic        [LOCAL_IRQ_BITS-1:0] local_set;
+  logic        [LOCAL_IRQ_BITS-1:0] local_clear;
+  logic                             local_irq;
+  logic        [INDEX_W-1:0]        index_mask_ring;
+  logic        [INDEX_W-1:0]        index_mask_cpl;
+  logic        [3:0]                size_write;
+
+  // Decode the registers held here; job registers are refused
+  always_comb begin
+    local_decode = LOCAL_NONE;
+    case (host.paddr)
+      ADDR_JOB_DESC0, ADDR_JOB_DESC1, ADDR_JOB_DESC2, ADDR_JOB_DESC3, ADDR_JOB_PUSH:
+      local_decode = LOCAL_REFUSE;
+      ADDR_RING_BASE_LO: local_decode = LOCAL_RING_BASE_LO;
+      ADDR_RING_BASE_HI: local_decode = LOCAL_RING_BASE_HI;
+      ADDR_RING_SIZE:    local_decode = LOCAL_RING_SIZE;
+      ADDR_RING_HEAD:    local_decode = LOCAL_RING_HEAD;
+      ADDR_RING_TAIL:    local_decode = LOCAL_RING_TAIL;
+      ADDR_CPL_BASE_LO:  local_decode = LOCAL_CPL_BASE_LO;
+      ADDR_CPL_BASE_HI:  local_decode = LOCAL_CPL_BASE_HI;
+      ADDR_CPL_SIZE:     local_decode = LOCAL_CPL_SIZE;
+      ADDR_CPL_HEAD:     local_decode = LOCAL_CPL_HEAD;
+      ADDR_CPL_TAIL:     local_decode = LOCAL_CPL_TAIL;
+      default:           local_decode = LOCAL_NONE;
+    endcase
+  end
+
+  // Capture a host transfer in its setup phase
+  assign setup = host.psel && !host.penable && (host_state == HOST_IDLE) && rst_n;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      host_state   <= HOST_IDLE;
+      local_select <= LOCAL_NONE;
+    end else begin
+      case (host_state)
+        HOST_IDLE: begin
+          if (setup) begin
+            local_select <= local_decode;
+            host_state   <= (local_decode == LOCAL_NONE) ? HOST_FORWARD : HOST_LOCAL;
+          end
+        end
+        HOST_LOCAL:   if (host.psel && host.penable) host_state <= HOST_IDLE;
+        HOST_FORWARD: if (bus_done && bus_host) host_state <= HOST_RESPOND;
+        HOST_RESPOND: if (host.psel && host.penable) host_state <= HOST_IDLE;
+        default:      host_state <= HOST_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (setup) begin
+      host_addr  <= host.paddr;
+      host_write <= host.pwrite;
+      host_wdata <= host.pwdata;
+    end
+  end
+
+  // Host response: local registers at once, forwarded ones after the core
+  assign host.pready  = (host_state == HOST_LOCAL) || (host_state == HOST_RESPOND);
+  assign host.prdata  = (host_state == HOST_LOCAL) ? local_data : response_data;
+  assign host.pslverr = (host_state == HOST_LOCAL) ? (host.penable && local_error)
+                      : (host_state == HOST_RESPOND) && host.penable && response_error;
+
+  // Core bus: host transfers and push steps take turns
+  assign host_go = (host_state == HOST_FORWARD) && (bus_state == BUS_IDLE)
+                 && (host_turn || !push_go);
+  assign push_go = push_valid && (retry_wait == '0) && (bus_state == BUS_IDLE);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bus_state <= BUS_IDLE;
+      bus_host  <= 1'b0;
+      host_turn <= 1'b1;
+    end else begin
+      case (bus_state)
+        BUS_IDLE: begin
+          if (host_go) begin
+            bus_state <= BUS_SETUP;
+            bus_host  <= 1'b1;
+            host_turn <= 1'b0;
+          end else if (push_go) begin
+            bus_state <= BUS_SETUP;
+            bus_host  <= 1'b0;
+            host_turn <= 1'b1;
+          end
+        end
+        BUS_SETUP:  bus_state <= BUS_ACCESS;
+        BUS_ACCESS: if (core.pready) bus_state <= BUS_IDLE;
+        default:    bus_state <= BUS_IDLE;
+      endcase
+    end
+  end
+
+  assign bus_done = (bus_state == BUS_ACCESS) && core.pready;
+
+  always_ff @(posedge clk) begin
+    if (host_go) begin
+      core.paddr  <= host_addr;
+      core.pwrite <= host_write;
+      core.pwdata <= host_wdata;
+    end else if (push_go && (bus_state == BUS_IDLE)) begin
+      core.paddr  <= push_addr;
+      core.pwrite <= 1'b1;
+      core.pwdata <= push_data;
+    end
+  end
+
+  assign core.psel    = (bus_state == BUS_SETUP) || (bus_state == BUS_ACCESS);
+  assign core.penable = (bus_state == BUS_ACCESS);
+  assign core.pstrb   = 4'hF;
+  assign core.pprot   = 3'b000;
+
+  // Merge the interrupt bits held here into the core's registers
+  always_ff @(posedge clk) begin
+    if (bus_done && bus_host) begin
+      response_data  <= core.prdata;
+      response_error <= core.pslverr;
+      if (!host_write && (host_addr == ADDR_IRQ_STATUS || host_addr == ADDR_IRQ_ENABLE)) begin
+        response_data[LOCAL_IRQ_LOW+:LOCAL_IRQ_BITS] <=
+            (host_addr == ADDR_IRQ_STATUS) ? local_status : local_enable;
+      end
+    end
+  end
+
+  // Push a job as four descriptor writes and the push write
+  always_comb begin
+    push_addr = ADDR_JOB_PUSH;
+    push_data = '0;
+    case (push_step)
+      3'd0: begin
+        push_addr = ADDR_JOB_DESC0;
+        push_data = push_words[0];
+      end
+      3'd1: begin
+        push_addr = ADDR_JOB_DESC1;
+        push_data = push_words[1];
+      end
+      3'd2: begin
+        push_addr = ADDR_JOB_DESC2;
+        push_data = push_words[2];
+      end
+      3'd3: begin
+        push_addr = ADDR_JOB_DESC3;
+        push_data = push_words[3];
+      end
+      default: ;
+    endcase
+  end
+
+  // A refused push means the queue is full; it is tried again after a pause
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      push_step  <= '0;
+      retry_wait <= '0;
+      push_done  <= 1'b0;
+    end else begin
+      push_done <= 1'b0;
+      if (retry_wait != '0) retry_wait <= retry_wait - 1'b1;
+      if (bus_done && !bus_host) begin
+        if (push_step != 3'(PUSH_STEPS - 1)) begin
+          push_step <= push_step + 1'b1;
+        end else if (core.pslverr) begin
+          retry_wait <= RETRY_W'(RETRY_CYCLES);
+        end else begin
+          push_step <= '0;
+          push_done <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Lookaside registers
+  assign local_write = (host_state == HOST_LOCAL) && host.psel && host.penable && host_write
+                     && !local_error;
+
+  always_comb begin
+    local_error = 1'b0;
+    case (local_select)
+      LOCAL_REFUSE:   local_error = 1'b1;
+      LOCAL_RING_TAIL, LOCAL_CPL_HEAD: local_error = host_write;
+      default:        local_error = 1'b0;
+    endcase
+  end
+
+  always_comb begin
+    local_data = '0;
+    case (local_select)
+      LOCAL_RING_BASE_LO: local_data = {ring_base[31:6], 6'b0};
+      LOCAL_RING_BASE_HI: local_data = 32'(ring_base[AXI_ADDR_W-1:32]);
+      LOCAL_RING_SIZE:    local_data = 32'(ring_log2);
+      LOCAL_RING_HEAD:    local_data = 32'(ring_head);
+      LOCAL_RING_TAIL:    local_data = 32'(ring_tail);
+      LOCAL_CPL_BASE_LO:  local_data = {cpl_base[31:5], 5'b0};
+      LOCAL_CPL_BASE_HI:  local_data = 32'(cpl_base[AXI_ADDR_W-1:32]);
+      LOCAL_CPL_SIZE:     local_data = 32'(cpl_log2);
+      LOCAL_CPL_HEAD:     local_data = 32'(cpl_head);
+      LOCAL_CPL_TAIL:     local_data = 32'(cpl_tail);
+      default:            local_data = '0;
+    endcase
+  end
+
+  // Clamp a ring size to 2 to the 10 entries
+  assign size_write = (host_wdata[3:0] > 4'(LOG2_MAX)) ? 4'(LOG2_MAX) : host_wdata[3:0];
+  assign index_mask_ring = INDEX_W'((2 << ring_log2) - 1);
+  assign index_mask_cpl = INDEX_W'((2 << cpl_log2) - 1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ring_base <= '0;
+      ring_log2 <= '0;
+      ring_head <= '0;
+      cpl_base  <= '0;
+      cpl_log2  <= '0;
+      cpl_tail  <= '0;
+    end else if (local_write) begin
+      case (local_select)
+        LOCAL_RING_BASE_LO: ring_base[31:6] <= host_wdata[31:6];
+        LOCAL_RING_BASE_HI: ring_base[AXI_ADDR_W-1:32] <= host_wdata[AXI_ADDR_W-33:0];
+        LOCAL_RING_SIZE:    ring_log2 <= size_write;
+        LOCAL_RING_HEAD:    ring_head <= host_wdata[INDEX_W-1:0] & index_mask_ring;
+        LOCAL_CPL_BASE_LO:  cpl_base[31:5] <= host_wdata[31:5];
+        LOCAL_CPL_BASE_HI:  cpl_base[AXI_ADDR_W-1:32] <= host_wdata[AXI_ADDR_W-33:0];
+        LOCAL_CPL_SIZE:     cpl_log2 <= size_write;
+        LOCAL_CPL_TAIL:     cpl_tail <= host_wdata[INDEX_W-1:0] & index_mask_cpl;
+        default:            ;
+      endcase
+    end
+  end
+
+  // Interrupt bits 6 and 7 live here; a set in the cycle of a clear wins
+  assign local_set = {cpl_written, desc_error};
+  assign local_clear = (bus_done && bus_host && host_write && (host_addr == ADDR_IRQ_STATUS)
+                        && !core.pslverr) ? host_wdata[LOCAL_IRQ_LOW+:LOCAL_IRQ_BITS] : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      local_status <= '0;
+      local_enable <= '0;
+      local_irq    <= 1'b0;
+    end else begin
+      local_status <= (local_status & ~local_clear) | local_set;
+      if (bus_done && bus_host && host_write && (host_addr == ADDR_IRQ_ENABLE)
+          && !core.pslverr) begin
+        local_enable <= host_wdata[LOCAL_IRQ_LOW+:LOCAL_IRQ_BITS];
+      end
+      local_irq <= |(local_status & local_enable);
+    end
+  end
+
+  assign irq = core_irq || local_irq;
+
+  logic unused;
+  assign unused = ^{host.pstrb, host.pprot, host_addr[1:0]};
+
+endmodule

@@ -1,0 +1,286 @@
+// LLR reader for the lookaside intake
+
+module sx_intake_dma
+  import sx_pkg::*;
+#(
+    parameter int JOB_DEPTH    = JOBS,
+    parameter int BUFFER_BEATS = 256,
+    parameter int READS_OUT    = 16
+) (
+    input  logic                  clk,
+    input  logic                  rst_n,
+    // Jobs in queue order
+    input  logic                  job_valid,
+    output logic                  job_ready,
+    input  logic [AXI_ADDR_W-1:6] job_addr,
+    input  logic [       G_W-1:0] job_g,
+    // LLR reads
+           sx_axi_if.manager      host,
+    // LLR packets into the intake
+           sx_axis_if.source      llr_out
+);
+
+  localparam int BURST_BEATS = 16;
+  localparam int PAGE_BEATS = 64;
+  localparam int BEATS_W = G_W - 5;
+  localparam int BUFFER_W = $clog2(BUFFER_BEATS);
+  localparam int SPACE_W = $clog2(BUFFER_BEATS + 1);
+  localparam int OUT_DEPTH = 3;
+  localparam int BEAT_SHIFT = 6;
+
+  typedef struct packed {
+    logic [AXI_ADDR_W-1:6] addr;
+    logic [BEATS_W-1:0]    beats;
+  } llr_job_t;
+
+  typedef struct packed {
+    logic [4:0] len;
+    logic       job_last;
+  } burst_t;
+
+  typedef struct packed {
+    logic                 last;
+    logic                 error;
+    logic [LLR_BUS_W-1:0] data;
+  } out_beat_t;
+
+  llr_job_t                  job_in;
+  logic                      job_head_valid;
+  llr_job_t                  job_head;
+  logic                      job_pop;
+  logic                      active;
+  logic [AXI_ADDR_W-1:6]     addr;
+  logic [BEATS_W-1:0]        left;
+  logic [BEATS_W-1:0]        burst;
+  logic [BEATS_W-1:0]        to_page;
+  logic [SPACE_W-1:0]        reserved;
+  logic                      issue;
+  logic                      ar_valid_q;
+  logic [AXI_ADDR_W-1:6]     ar_addr_q;
+  logic [AXI_LEN_W-1:0]      ar_len_q;
+  logic                      bursts_ready;
+  logic                      burst_head_valid;
+  burst_t                    burst_head;
+  logic                      beat;
+  burst_t                    burst_in;
+  logic [$clog2(READS_OUT+1)-1:0] bursts_count;
+  logic [$clog2(JOB_DEPTH+1)-1:0] jobs_count;
+
+  // Beat buffer
+  logic [BUFFER_W-1:0]       write_ptr;
+  logic [BUFFER_W-1:0]       read_ptr;
+  logic [SPACE_W-1:0]        stored;
+  logic [BUFFER_BEATS-1:0]   flag_last;
+  logic [BUFFER_BEATS-1:0]   flag_error;
+  logic                      read;
+  logic                      read_q;
+  logic                      read_last_q;
+  logic                      read_error_q;
+  logic [LLR_BUS_W-1:0]      read_data;
+  logic [1:0]                reading;
+  logic                      out_ready;
+  logic [$clog2(OUT_DEPTH+1)-1:0] out_count;
+  logic                      out_valid;
+  out_beat_t                 out_head;
+  out_beat_t                 out_in;
+  logic                      out_room;
+  logic                      dropping;
+  logic                      take;
+
+  // Count a packet in beats, at least one
+  always_comb begin
+    job_in.addr  = job_addr;
+    job_in.beats = BEATS_W'((job_g + G_W'(LLR_BEAT - 1)) >> BEAT_SHIFT);
+    if (job_g == '0) job_in.beats = BEATS_W'(1);
+  end
+
+  sx_fifo #(
+      .WIDTH($bits(llr_job_t)),
+      .DEPTH(JOB_DEPTH)
+  ) u_jobs (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (job_valid),
+      .in_ready (job_ready),
+      .in_data  (job_in),
+      .out_valid(job_head_valid),
+      .out_ready(job_pop),
+      .out_data (job_head),
+      .count    (jobs_count)
+  );
+
+  // Split the packet into bursts within 4 KiB pages
+  assign to_page = BEATS_W'(PAGE_BEATS) - BEATS_W'(addr[11:6]);
+
+  always_comb begin
+    burst = left;
+    if (to_page < burst) burst = to_page;
+    if (burst > BEATS_W'(BURST_BEATS)) burst = BEATS_W'(BURST_BEATS);
+  end
+
+  // Reserve buffer space before a read issues, so read data is never refused
+  assign issue = active && (!ar_valid_q || host.arready) && bursts_ready
+               && (SPACE_W'(BUFFER_BEATS) - reserved >= SPACE_W'(burst));
+  assign job_pop = job_head_valid && (!active || (issue && (left == burst)));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      active     <= 1'b0;
+      ar_valid_q <= 1'b0;
+    end else begin
+      if (host.arready) ar_valid_q <= 1'b0;
+      if (issue) ar_valid_q <= 1'b1;
+      if (job_pop) active <= 1'b1;
+      else if (issue && (left == burst)) active <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (job_pop) begin
+      addr <= job_head.addr;
+      left <= job_head.beats;
+    end else if (issue) begin
+      addr <= addr + (AXI_ADDR_W - 6)'(burst);
+      left <= left - burst;
+    end
+    if (issue) begin
+      ar_addr_q <= addr;
+      ar_len_q  <= AXI_LEN_W'(burst - 1'b1);
+    end
+  end
+
+  assign host.arid    = '0;
+  assign host.araddr  = {ar_addr_q, 6'b0};
+  assign host.arlen   = ar_len_q;
+  assign host.arsize  = 3'd6;
+  assign host.arburst = 2'b01;
+  assign host.arcache = 4'b0011;
+  assign host.arprot  = 3'b000;
+  assign host.arvalid = ar_valid_q;
+
+  // Bursts in flight, in issue order
+  assign burst_in.len      = 5'(burst);
+  assign burst_in.job_last = (left == burst);
+
+  sx_fifo #(
+      .WIDTH($bits(burst_t)),
+      .DEPTH(READS_OUT)
+  ) u_bursts (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (issue),
+      .in_ready (bursts_ready),
+      .in_data  (burst_in),
+      .out_valid(burst_head_valid),
+      .out_ready(beat && host.rlast),
+      .out_data (burst_head),
+      .count    (bursts_count)
+  );
+
+  // Store read data with its flags
+  assign host.rready = rst_n;
+  assign beat        = host.rvalid && host.rready;
+
+  sx_ram_1r1w #(
+      .DEPTH(BUFFER_BEATS),
+      .WIDTH(LLR_BUS_W)
+  ) u_buffer (
+      .clk    (clk),
+      .rd_en  (read),
+      .rd_addr(read_ptr),
+      .rd_data(read_data),
+      .wr_en  (beat),
+      .wr_addr(write_ptr),
+      .wr_data(host.rdata)
+  );
+
+  always_ff @(posedge clk) begin
+    if (beat) begin
+      flag_last[write_ptr]  <= host.rlast && burst_head.job_last;
+      flag_error[write_ptr] <= host.rresp[1];
+    end
+  end
+
+  // Read the buffer ahead of a small output queue
+  assign read = (stored != '0) && ((SPACE_W'(out_count) + SPACE_W'(reading)) < SPACE_W'(OUT_DEPTH));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_ptr <= '0;
+      read_ptr  <= '0;
+      stored    <= '0;
+      reserved  <= '0;
+      read_q    <= 1'b0;
+    end else begin
+      if (beat) write_ptr <= write_ptr + 1'b1;
+      if (read) read_ptr <= read_ptr + 1'b1;
+      stored   <= stored + SPACE_W'(beat) - SPACE_W'(read);
+      reserved <= reserved + (issue ? SPACE_W'(burst) : '0) - SPACE_W'(take);
+      read_q   <= read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read) begin
+      read_last_q  <= flag_last[read_ptr];
+      read_error_q <= flag_error[read_ptr];
+    end
+  end
+
+  assign reading = 2'(read_q);
+  assign out_in.last  = read_last_q;
+  assign out_in.error = read_error_q;
+  assign out_in.data  = read_data;
+
+  sx_fifo #(
+      .WIDTH($bits(out_beat_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (read_q),
+      .in_ready (out_room),
+      .in_data  (out_in),
+      .out_valid(out_valid),
+      .out_ready(out_ready),
+      .out_data (out_head),
+      .count    (out_count)
+  );
+
+  // A failing beat goes out as zeros and ends the packet; the rest of the
+  // job is dropped so that the intake flags the packet as short.
+  assign take = out_valid && out_ready;
+  assign out_ready = dropping || llr_out.tready;
+  assign llr_out.tvalid = out_valid && !dropping;
+  assign llr_out.tdata = out_head.error ? '0 : out_head.data;
+  assign llr_out.tlast = out_head.last || out_head.error;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dropping <= 1'b0;
+    end else if (take) begin
+      if (out_head.last) dropping <= 1'b0;
+      else if (out_head.error && !dropping) dropping <= 1'b1;
+    end
+  end
+
+  // Fixed fields and unused channels
+  logic unused;
+  assign unused = ^{host.rid, host.rresp[0], burst_head_valid, burst_head.len, bursts_count, jobs_count, out_room,
+                    host.awready, host.wready, host.bid, host.bresp, host.bvalid};
+
+  assign host.awid    = '0;
+  assign host.awaddr  = '0;
+  assign host.awlen   = '0;
+  assign host.awsize  = '0;
+  assign host.awburst = '0;
+  assign host.awcache = '0;
+  assign host.awprot  = '0;
+  assign host.awvalid = 1'b0;
+  assign host.wdata   = '0;
+  assign host.wstrb   = '0;
+  assign host.wlast   = 1'b0;
+  assign host.wvalid  = 1'b0;
+  assign host.bready  = 1'b0;
+
+endmodule

@@ -1,0 +1,335 @@
+// Lookaside variant top level
+
+module sx_ldpc_lookaside
+  import sx_pkg::*;
+(
+    input  logic clk,
+    input  logic rst_n,
+    output logic irq,
+
+    // Register bus
+    input  logic [APB_ADDR_W-1:0] apb_paddr,
+    input  logic                  apb_psel,
+    input  logic                  apb_penable,
+    input  logic                  apb_pwrite,
+    input  logic [APB_DATA_W-1:0] apb_pwdata,
+    input  logic [           3:0] apb_pstrb,
+    input  logic [           2:0] apb_pprot,
+    output logic [APB_DATA_W-1:0] apb_prdata,
+    output logic                  apb_pready,
+    output logic                  apb_pslverr,
+
+    // Soft-buffer write address
+    output logic [  AXI_ID_W-1:0] m_sb_awid,
+    output logic [AXI_ADDR_W-1:0] m_sb_awaddr,
+    output logic [           7:0] m_sb_awlen,
+    output logic [           2:0] m_sb_awsize,
+    output logic [           1:0] m_sb_awburst,
+    output logic [           3:0] m_sb_awcache,
+    output logic [           2:0] m_sb_awprot,
+    output logic                  m_sb_awvalid,
+    input  logic                  m_sb_awready,
+
+    // Soft-buffer write data
+    output logic [AXI_DATA_W-1:0] m_sb_wdata,
+    output logic [AXI_STRB_W-1:0] m_sb_wstrb,
+    output logic                  m_sb_wlast,
+    output logic                  m_sb_wvalid,
+    input  logic                  m_sb_wready,
+
+    // Soft-buffer write response
+    input  logic [AXI_ID_W-1:0] m_sb_bid,
+    input  logic [         1:0] m_sb_bresp,
+    input  logic                m_sb_bvalid,
+    output logic                m_sb_bready,
+
+    // Soft-buffer read address
+    output logic [  AXI_ID_W-1:0] m_sb_arid,
+    output logic [AXI_ADDR_W-1:0] m_sb_araddr,
+    output logic [           7:0] m_sb_arlen,
+    output logic [           2:0] m_sb_arsize,
+    output logic [           1:0] m_sb_arburst,
+    output logic [           3:0] m_sb_arcache,
+    output logic [           2:0] m_sb_arprot,
+    output logic                  m_sb_arvalid,
+    input  logic                  m_sb_arready,
+
+    // Soft-buffer read data
+    input  logic [  AXI_ID_W-1:0] m_sb_rid,
+    input  logic [AXI_DATA_W-1:0] m_sb_rdata,
+    input  logic [           1:0] m_sb_rresp,
+    input  logic                  m_sb_rlast,
+    input  logic                  m_sb_rvalid,
+    output logic                  m_sb_rready,
+
+    // Host write address
+    output logic [  AXI_ID_W-1:0] m_host_awid,
+    output logic [AXI_ADDR_W-1:0] m_host_awaddr,
+    output logic [           7:0] m_host_awlen,
+    output logic [           2:0] m_host_awsize,
+    output logic [           1:0] m_host_awburst,
+    output logic [           3:0] m_host_awcache,
+    output logic [           2:0] m_host_awprot,
+    output logic                  m_host_awvalid,
+    input  logic                  m_host_awready,
+
+    // Host write data
+    output logic [AXI_DATA_W-1:0] m_host_wdata,
+    output logic [AXI_STRB_W-1:0] m_host_wstrb,
+    output logic                  m_host_wlast,
+    output logic                  m_host_wvalid,
+    input  logic                  m_host_wready,
+
+    // Host write response
+    input  logic [AXI_ID_W-1:0] m_host_bid,
+    input  logic [         1:0] m_host_bresp,
+    input  logic                m_host_bvalid,
+    output logic                m_host_bready,
+
+    // Host read address
+    output logic [  AXI_ID_W-1:0] m_host_arid,
+    output logic [AXI_ADDR_W-1:0] m_host_araddr,
+    output logic [           7:0] m_host_arlen,
+    output logic [           2:0] m_host_arsize,
+    output logic [           1:0] m_host_arburst,
+    output logic [           3:0] m_host_arcache,
+    output logic [           2:0] m_host_arprot,
+    output logic                  m_host_arvalid,
+    input  logic                  m_host_arready,
+
+    // Host read data
+    input  logic [  AXI_ID_W-1:0] m_host_rid,
+    input  logic [AXI_DATA_W-1:0] m_host_rdata,
+    input  logic [           1:0] m_host_rresp,
+    input  logic                  m_host_rlast,
+    input  logic                  m_host_rvalid,
+    output logic                  m_host_rready
+);
+
+  sx_apb_if apb ();
+  sx_apb_if core_apb ();
+  sx_axis_if #(.DATA_W(LLR_BUS_W)) llr_in ();
+  sx_axis_if #(.DATA_W(RES_BUS_W)) res_out ();
+  sx_axi_if #(
+      .ADDR_W(AXI_ADDR_W),
+      .DATA_W(AXI_DATA_W),
+      .ID_W  (AXI_ID_W)
+  ) sb ();
+  sx_axi_if #(
+      .ADDR_W(AXI_ADDR_W),
+      .DATA_W(AXI_DATA_W),
+      .ID_W  (AXI_ID_W)
+  ) host ();
+  sx_axi_if #(
+      .ADDR_W(AXI_ADDR_W),
+      .DATA_W(AXI_DATA_W),
+      .ID_W  (AXI_ID_W)
+  ) host_desc ();
+  sx_axi_if #(
+      .ADDR_W(AXI_ADDR_W),
+      .DATA_W(AXI_DATA_W),
+      .ID_W  (AXI_ID_W)
+  ) host_llr ();
+  sx_axi_if #(
+      .ADDR_W(AXI_ADDR_W),
+      .DATA_W(AXI_DATA_W),
+      .ID_W  (AXI_ID_W)
+  ) host_res ();
+
+  logic                  core_irq;
+  logic [AXI_ADDR_W-1:6] ring_base;
+  logic [           3:0] ring_log2;
+  logic [          10:0] ring_head;
+  logic [          10:0] ring_tail;
+  logic                  desc_error;
+  logic [AXI_ADDR_W-1:5] cpl_base;
+  logic [           3:0] cpl_log2;
+  logic [          10:0] cpl_tail;
+  logic [          10:0] cpl_head;
+  logic                  cpl_written;
+  logic                  push_valid;
+  logic [           3:0][31:0] push_words;
+  logic                  push_done;
+  logic [AXI_ADDR_W-1:6] llr_addr;
+  logic [       G_W-1:0] llr_g;
+  logic [AXI_ADDR_W-1:5] res_addr;
+  logic [          31:0] res_size;
+  logic                  llr_room;
+  logic                  res_room;
+
+  // Register bus
+  assign apb.paddr   = apb_paddr;
+  assign apb.psel    = apb_psel;
+  assign apb.penable = apb_penable;
+  assign apb.pwrite  = apb_pwrite;
+  assign apb.pwdata  = apb_pwdata;
+  assign apb.pstrb   = apb_pstrb;
+  assign apb.pprot   = apb_pprot;
+  assign apb_prdata  = apb.prdata;
+  assign apb_pready  = apb.pready;
+  assign apb_pslverr = apb.pslverr;
+
+  // Soft-buffer manager
+  assign m_sb_awid      = sb.awid;
+  assign m_sb_awaddr    = sb.awaddr;
+  assign m_sb_awlen     = sb.awlen;
+  assign m_sb_awsize    = sb.awsize;
+  assign m_sb_awburst   = sb.awburst;
+  assign m_sb_awcache   = sb.awcache;
+  assign m_sb_awprot    = sb.awprot;
+  assign m_sb_awvalid   = sb.awvalid;
+  assign sb.awready     = m_sb_awready;
+  assign m_sb_wdata     = sb.wdata;
+  assign m_sb_wstrb     = sb.wstrb;
+  assign m_sb_wlast     = sb.wlast;
+  assign m_sb_wvalid    = sb.wvalid;
+  assign sb.wready      = m_sb_wready;
+  assign sb.bid         = m_sb_bid;
+  assign sb.bresp       = m_sb_bresp;
+  assign sb.bvalid      = m_sb_bvalid;
+  assign m_sb_bready    = sb.bready;
+  assign m_sb_arid      = sb.arid;
+  assign m_sb_araddr    = sb.araddr;
+  assign m_sb_arlen     = sb.arlen;
+  assign m_sb_arsize    = sb.arsize;
+  assign m_sb_arburst   = sb.arburst;
+  assign m_sb_arcache   = sb.arcache;
+  assign m_sb_arprot    = sb.arprot;
+  assign m_sb_arvalid   = sb.arvalid;
+  assign sb.arready     = m_sb_arready;
+  assign sb.rid         = m_sb_rid;
+  assign sb.rdata       = m_sb_rdata;
+  assign sb.rresp       = m_sb_rresp;
+  assign sb.rlast       = m_sb_rlast;
+  assign sb.rvalid      = m_sb_rvalid;
+  assign m_sb_rready    = sb.rready;
+
+  // Host manager
+  assign m_host_awid      = host.awid;
+  assign m_host_awaddr    = host.awaddr;
+  assign m_host_awlen     = host.awlen;
+  assign m_host_awsize    = host.awsize;
+  assign m_host_awburst   = host.awburst;
+  assign m_host_awcache   = host.awcache;
+  assign m_host_awprot    = host.awprot;
+  assign m_host_awvalid   = host.awvalid;
+  assign host.awready     = m_host_awready;
+  assign m_host_wdata     = host.wdata;
+  assign m_host_wstrb     = host.wstrb;
+  assign m_host_wlast     = host.wlast;
+  assign m_host_wvalid    = host.wvalid;
+  assign host.wready      = m_host_wready;
+  assign host.bid         = m_host_bid;
+  assign host.bresp       = m_host_bresp;
+  assign host.bvalid      = m_host_bvalid;
+  assign m_host_bready    = host.bready;
+  assign m_host_arid      = host.arid;
+  assign m_host_araddr    = host.araddr;
+  assign m_host_arlen     = host.arlen;
+  assign m_host_arsize    = host.arsize;
+  assign m_host_arburst   = host.arburst;
+  assign m_host_arcache   = host.arcache;
+  assign m_host_arprot    = host.arprot;
+  assign m_host_arvalid   = host.arvalid;
+  assign host.arready     = m_host_arready;
+  assign host.rid         = m_host_rid;
+  assign host.rdata       = m_host_rdata;
+  assign host.rresp       = m_host_rresp;
+  assign host.rlast       = m_host_rlast;
+  assign host.rvalid      = m_host_rvalid;
+  assign m_host_rready    = host.rready;
+
+  // Lookaside registers and job push
+  sx_front_ring_regs u_ring_regs (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .host       (apb.completer),
+      .core       (core_apb.requester),
+      .core_irq   (core_irq),
+      .irq        (irq),
+      .ring_base  (ring_base),
+      .ring_log2  (ring_log2),
+      .ring_head  (ring_head),
+      .ring_tail  (ring_tail),
+      .desc_error (desc_error),
+      .cpl_base   (cpl_base),
+      .cpl_log2   (cpl_log2),
+      .cpl_tail   (cpl_tail),
+      .cpl_head   (cpl_head),
+      .cpl_written(cpl_written),
+      .push_valid (push_valid),
+      .push_words (push_words),
+      .push_done  (push_done)
+  );
+
+  // Descriptor ring reader
+  sx_front_ring u_ring (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .ring_base (ring_base),
+      .ring_log2 (ring_log2),
+      .ring_head (ring_head),
+      .ring_tail (ring_tail),
+      .desc_error(desc_error),
+      .host      (host_desc.manager),
+      .push_valid(push_valid),
+      .push_words(push_words),
+      .push_done (push_done),
+      .llr_addr  (llr_addr),
+      .llr_g     (llr_g),
+      .res_addr  (res_addr),
+      .res_size  (res_size),
+      .llr_room  (llr_room),
+      .res_room  (res_room)
+  );
+
+  // LLR reader
+  sx_intake_dma u_llr_dma (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .job_valid(push_done),
+      .job_ready(llr_room),
+      .job_addr (llr_addr),
+      .job_g    (llr_g),
+      .host     (host_llr.manager),
+      .llr_out  (llr_in.source)
+  );
+
+  // Result and completion writer
+  sx_out_dma u_res_dma (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .job_valid  (push_done),
+      .job_ready  (res_room),
+      .job_addr   (res_addr),
+      .job_size   (res_size),
+      .res_in     (res_out.sink),
+      .cpl_base   (cpl_base),
+      .cpl_log2   (cpl_log2),
+      .cpl_tail   (cpl_tail),
+      .cpl_head   (cpl_head),
+      .cpl_written(cpl_written),
+      .host       (host_res.manager)
+  );
+
+  // Host manager arbiter
+  sx_host_arbiter u_host_arbiter (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .desc (host_desc.subordinate),
+      .llr  (host_llr.subordinate),
+      .res  (host_res.subordinate),
+      .host (host.manager)
+  );
+
+  sx_ldpc_core u_core (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .apb    (core_apb.completer),
+      .llr_in (llr_in.sink),
+      .res_out(res_out.source),
+      .sb     (sb.manager),
+      .irq    (core_irq)
+  );
+
+endmodule
