@@ -689,18 +689,88 @@ decoding time.
 Lookaside variant
 -----------------
 
-The lookaside variant has the same core, APB registers, interrupt and soft
-buffer port as the inline variant. It replaces ``s_llr`` and ``m_res`` by a
-512-bit AXI4 host manager (``m_host_*``, the same signals as ``m_sb``), and
-takes jobs from a descriptor ring in host memory instead of JOB_DESC and
-JOB_PUSH, which complete with PSLVERR in this variant. The ring registers at
-0x060 to 0x084 are unmapped in the inline variant.
+The lookaside variant (``sx_ldpc_lookaside``) has the same core, APB
+registers, interrupt and soft-buffer port as the inline variant. In place of
+``s_llr`` and ``m_res`` it has a 512-bit AXI4 host manager (``m_host_*``).
+You place job descriptors in a descriptor ring in host memory. The block
+reads each descriptor, queues its job, reads the job's LLRs from host memory,
+writes the result packet to the job's result buffer and then writes a
+completion entry to a completion ring. Commit and abort messages become
+completion entries too.
 
-You place descriptors in the ring and advance RING_HEAD. The block reads every
-descriptor between RING_TAIL and RING_HEAD in order, one 64-byte descriptor
-per entry, while a handle is free, and advances RING_TAIL as it queues each
-job. Indices count modulo twice the ring size, so a full ring is told apart
-from an empty one.
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``clk``, ``rst_n``, ``irq``, ``apb_*``, ``m_sb_*``
+     -
+     -
+     - As in the inline variant
+   * - ``m_host_*``
+     -
+     -
+     - AXI4 manager for host memory, with the same signals and widths as
+       ``m_sb`` (for example ``m_host_araddr[39:0]``, ``m_host_wdata[511:0]``)
+
+In every cycle that follows a rising edge of ``clk`` at which ``rst_n`` was
+low, ``m_host_arvalid``, ``m_host_awvalid``, ``m_host_wvalid``,
+``m_host_rready`` and ``m_host_bready`` are low, in addition to the outputs
+listed under "Reset". Host transfers issued before reset are abandoned, so
+the memory behind ``m_host`` must be reset together with the block. After
+reset the block issues nothing on ``m_host`` until you advance RING_HEAD.
+
+Host traffic
+~~~~~~~~~~~~
+
+Every host transfer uses ID 0, AxSIZE 6 (64-byte beats), AxBURST INCR,
+AxCACHE 0011 and AxPROT 000, at a 64-byte aligned address, with at most 16
+beats and never across a 4 KiB boundary. Because all reads share one ID, the
+memory returns them in the order they were issued, and likewise the write
+responses. Write data can be presented before its write address is accepted.
+
+Descriptor and LLR reads take turns on the read address channel when both
+wait. Result bursts and completion writes take turns on the write address
+channel, so neither starves the other.
+
+Registers
+~~~~~~~~~
+
+JOB_DESC0 to JOB_DESC3 and JOB_PUSH complete with PSLVERR, for reads and
+writes, and change nothing. A write to RING_TAIL or CPL_HEAD completes with
+PSLVERR. A LOG2 value above 10 written to RING_SIZE or CPL_SIZE is stored as
+10. RING_HEAD and CPL_TAIL keep the bits below LOG2 + 1 of the value written,
+and RING_TAIL and CPL_HEAD count modulo 2 to the LOG2 + 1, so a full ring is
+told apart from an empty one. IRQ_STATUS bit 6 (DESC_ERROR) and bit 7
+(COMPLETION), with their enables in IRQ_ENABLE, exist in this variant only.
+In the inline variant the ring registers are unmapped, IRQ_STATUS bits 6 and
+7 read as zero and IRQ_ENABLE bit 7 reads as zero.
+
+The ring registers (0x060 to 0x084) and the refused job registers complete in
+two cycles as described under "Registers". Every other access is passed on to
+the core's register block and takes five cycles (three wait states), or up to
+seven while the block is queueing a job.
+
+Set RING_BASE, RING_SIZE, CPL_BASE and CPL_SIZE while the rings are empty
+(RING_HEAD equal to RING_TAIL, and no completion outstanding). The indices
+keep their values when the size changes.
+
+Descriptor ring
+~~~~~~~~~~~~~~~
+
+Entry i of the ring is the 64-byte descriptor at RING_BASE + 64 (i mod 2 to
+the LOG2). Write descriptors at RING_TAIL onwards and then write RING_HEAD
+past the last one. The block reads every descriptor between its read position
+and RING_HEAD, in order, whether or not CTRL.ENABLE is set. It reads up to
+eight descriptors ahead, in bursts that end at the end of the ring and at a
+4 KiB boundary, so an entry between RING_TAIL and RING_HEAD must not be
+changed. A RING_HEAD more than 2 to the LOG2 entries ahead of RING_TAIL is a
+software error, and the block then reads entries a second time.
 
 .. list-table::
    :header-rows: 1
@@ -710,32 +780,88 @@ from an empty one.
    * - 0 to 15
      - JOB_DESC0 to JOB_DESC3, as in the job descriptor
    * - 16 to 23
-     - LLR source address, 64-byte aligned, the packet of ceil(G / 64) beats
-       laid out as the inline stream's beats
+     - LLR source address, bits 39:6 (bits 5:0 and 63:40 are ignored), the
+       packet of max(1, ceil(G / 64)) beats laid out as the inline stream's
+       beats
    * - 24 to 31
-     - result buffer address, 32-byte aligned
+     - result buffer address, bits 39:5 (bits 4:0 and 63:40 are ignored)
    * - 32 to 35
      - result buffer size in bytes
    * - 36 to 63
-     - reserved, zero
+     - reserved, ignored
 
-The result packet of a job (header, payload and trailer beats as on the
-inline stream) is written to its result buffer, 32 bytes per beat, and is cut
-at the buffer size with the truncation flag (trailer word 0 bit 17) set. Once
-every write of the packet has its response, a 32-byte completion entry is
-written to the completion ring at CPL_HEAD and CPL_HEAD advances. A completion
-entry is the packet's trailer beat for a result, or the commit or abort beat
-of a message, so the kind field of word 0 tells them apart. The block writes
-no completion while the completion ring is full (CPL_HEAD - CPL_TAIL equal to
-its size). Descriptor, LLR, result and completion traffic share the host
-manager with ID 0 for reads and writes, 16-beat bursts at most, never across
-a 4 KiB boundary.
+Each descriptor is queued as if its words had been written to JOB_DESC0 to
+JOB_DESC3 and JOB_PUSH, so the job takes the next handle, and DECODE_CFG is
+latched at that moment. RING_TAIL advances by one when the job is queued.
+While all 32 handles are in use the block waits and tries again every 16
+cycles. Jobs therefore leave the ring in ring order, one handle per
+descriptor, and JOB_HANDLE shows the handle of the last queued job.
 
-Host errors are handled as follows. An error response on a descriptor read
-stops the ring, sets IRQ_STATUS bit 6 (DESC_ERROR) and leaves RING_TAIL at
-that descriptor until reset. An error on an LLR read makes the LLRs of that
-burst zero and sets the short-packet flag of the job. An error on a result or
-completion write sets the result-write flag (trailer word 0 bit 18) of the
-completion entry.
+LLR reads
+~~~~~~~~~
 
-The lookaside variant is not built yet.
+The block reads the LLR packet of every queued job in queue order, including
+jobs that will be rejected or cancelled, because the core consumes one packet
+per job. It reads ahead of the core, in bursts of up to 16 beats, with up to
+16 bursts (256 beats) outstanding, which covers 200 cycles of read latency at
+one beat a cycle. A job's reads can start as soon as it is queued.
+
+Results and completions
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Every packet that the core sends (see "Results") is handled in order. A
+result packet is written to the result buffer of its job: beat k of the
+packet goes to the 32 bytes at the buffer address + 32 k, for every k below
+floor(size / 32). Beats beyond that are dropped and the truncation flag is
+set. No byte outside the written beats is written. The packet in the buffer
+is byte for byte the packet of the inline stream, so a trailer that fits has
+bits 17 and 18 of word 0 clear.
+
+A completion entry is 32 bytes at CPL_BASE + 32 (CPL_HEAD mod 2 to the LOG2).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry
+     - Content
+   * - result
+     - the packet's trailer beat, with word 0 bit 17 set when the packet was
+       cut at the buffer size, word 0 bit 18 set on a write error (below),
+       word 7 bits [23:8] holding the job's tag and word 7 bits [27:24]
+       holding 1
+   * - commit, abort
+     - the message beat, with word 7 bits [27:24] holding its kind (2 or 3)
+
+Word 7 bits [27:24] tell the kinds apart. The entry of a result is written
+only after every write of its packet has its response. Entries are written
+in the order of the packets, so commit and abort entries stand between the
+result entries exactly as the messages stand between the result packets on
+the inline stream. The writes of a later packet can go out before the entry
+of an earlier one. CPL_HEAD advances, and IRQ_STATUS.COMPLETION is set, when
+an entry's own write response returns. The block writes no entry while
+CPL_HEAD plus the entries in flight, less CPL_TAIL, equals the ring size.
+At most eight packets can wait for their entries. The block then holds the
+core's output until an entry is written.
+
+IRQ_STATUS.RESULT, COMMIT and ABORT are set when the packet leaves the core,
+which is before its entry is written. Use COMPLETION to learn that entries
+are ready.
+
+Host errors
+~~~~~~~~~~~
+
+An error response (SLVERR or DECERR) on any beat of a descriptor read stops
+the ring. The descriptors before it are queued, and RING_TAIL stays at the
+failing descriptor until reset. DESC_ERROR is set once, and the data of
+every later descriptor read is dropped.
+
+An error response on an LLR read beat ends the job's packet at that beat. The
+beat is passed to the core as zeros with the packet's last flag, the rest of
+the job's packet is not passed on, and the core treats the missing LLRs as
+zero. The short-packet flag is set unless the failing beat is the packet's
+last beat, in which case only its LLRs are zero.
+
+An error response on a write of a result packet sets bit 18 of word 0 in
+that packet's completion entry. An error response on a completion write does
+not hold the ring: CPL_HEAD advances as usual, and bit 18 is set in the next
+result entry written after the response.

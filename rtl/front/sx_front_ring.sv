@@ -24,6 +24,7 @@ module sx_front_ring
     output logic [       G_W-1:0] llr_g,
     output logic [AXI_ADDR_W-1:5] res_addr,
     output logic [          31:0] res_size,
+    output logic [HOST_TAG_W-1:0] res_tag,
     input  logic                  llr_room,
     input  logic                  res_room
 );
@@ -174,6 +175,7 @@ module sx_front_ring
   assign llr_g      = head.words[1][G_W-1:0];
   assign res_addr   = head.res_addr;
   assign res_size   = head.res_size;
+  assign res_tag    = head.words[3][31:16];
 
   always_ff @(posedge clk) begin
     if (!rst_n) ring_tail <= '0;

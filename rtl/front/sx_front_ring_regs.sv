@@ -239,14 +239,17 @@ module sx_front_ring_regs
     endcase
   end
 
-  // A refused push means the queue is full; it is tried again after a pause
+  // A refused push means the queue is full; it is tried again after a pause.
+  // The push completes in the cycle of its response, so the next descriptor
+  // is in place before the bus is free again.
+  assign push_done = bus_done && !bus_host && (push_step == 3'(PUSH_STEPS - 1))
+                   && !core.pslverr;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       push_step  <= '0;
       retry_wait <= '0;
-      push_done  <= 1'b0;
     end else begin
-      push_done <= 1'b0;
       if (retry_wait != '0) retry_wait <= retry_wait - 1'b1;
       if (bus_done && !bus_host) begin
         if (push_step != 3'(PUSH_STEPS - 1)) begin
@@ -255,7 +258,6 @@ module sx_front_ring_regs
           retry_wait <= RETRY_W'(RETRY_CYCLES);
         end else begin
           push_step <= '0;
-          push_done <= 1'b1;
         end
       end
     end

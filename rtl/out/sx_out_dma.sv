@@ -16,6 +16,7 @@ module sx_out_dma
     output logic                  job_ready,
     input  logic [AXI_ADDR_W-1:5] job_addr,
     input  logic [          31:0] job_size,
+    input  logic [HOST_TAG_W-1:0] job_tag,
     // Result packets from the output unit
            sx_axis_if.sink        res_in,
     // Completion ring
@@ -41,10 +42,13 @@ module sx_out_dma
   localparam logic [3:0] KIND_RESULT = 4'd1;
   localparam int TRUNCATED_BIT = 17;
   localparam int WRITE_ERROR_BIT = 18;
+  localparam int ENTRY_TAG_LOW = 232;
+  localparam int ENTRY_KIND_LOW = 248;
 
   typedef struct packed {
     logic [AXI_ADDR_W-1:5] addr;
     logic [31:0]           size;
+    logic [HOST_TAG_W-1:0] tag;
   } res_job_t;
 
   typedef struct packed {
@@ -83,6 +87,7 @@ module sx_out_dma
   logic [AXI_ADDR_W-1:5] packet_addr;
   logic [ROOM_W-1:0]     room;
   logic                  truncated;
+  logic [HOST_TAG_W-1:0] packet_tag;
   logic                  first;
   logic                  first_result;
   logic [CPL_SLOT_W:0]       slots_used;
@@ -180,7 +185,7 @@ module sx_out_dma
       .rst_n    (rst_n),
       .in_valid (job_valid),
       .in_ready (job_ready),
-      .in_data  ({job_addr, job_size}),
+      .in_data  ({job_addr, job_size, job_tag}),
       .out_valid(job_head_valid),
       .out_ready(job_pop),
       .out_data (job_head),
@@ -215,6 +220,7 @@ module sx_out_dma
       if (first) begin
         is_result   <= first_result;
         packet_slot <= alloc_ptr;
+        packet_tag  <= job_head.tag;
         truncated   <= first_result && (job_head.size[31:5] == '0);
         packet_addr <= job_head.addr + 1'b1;
         room        <= job_head.size[31:5] - ROOM_W'(first_result && (job_head.size[31:5] != '0));
@@ -233,12 +239,19 @@ module sx_out_dma
   assign close = accept && (first ? (!first_result || res_in.tlast) : (is_result && res_in.tlast));
   assign close_slot = first ? alloc_ptr : packet_slot;
 
+  // Results carry their tag, and every entry its kind in word 7
   always_comb begin
     close_beat = res_in.tdata;
     if (is_result && !first) begin
       close_beat[TRUNCATED_BIT] = truncated || !writes;
+      close_beat[ENTRY_TAG_LOW+:HOST_TAG_W] = packet_tag;
+      close_beat[ENTRY_KIND_LOW+:4] = KIND_RESULT;
     end else if (first_result) begin
       close_beat[TRUNCATED_BIT] = !writes;
+      close_beat[ENTRY_TAG_LOW+:HOST_TAG_W] = job_head.tag;
+      close_beat[ENTRY_KIND_LOW+:4] = KIND_RESULT;
+    end else begin
+      close_beat[ENTRY_KIND_LOW+:4] = res_in.tdata[3:0];
     end
   end
 
@@ -267,8 +280,10 @@ module sx_out_dma
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       low_held <= 1'b0;
-    end else if (accept) begin
-      low_held <= writes && !beat_addr[5] && !res_in.tlast;
+    end else if (accept && res_in.tlast) begin
+      low_held <= 1'b0;
+    end else if (writes) begin
+      low_held <= !beat_addr[5];
     end
   end
 
@@ -276,18 +291,21 @@ module sx_out_dma
     if (writes && !beat_addr[5]) low_data <= res_in.tdata;
   end
 
-  // Close a burst at 16 beats, at a 4 KiB page end and at the packet end
-  assign burst_close = flush && ((burst_count == 5'(BURST_BEATS - 1)) || (&flush_addr[11:6])
-                                 || res_in.tlast);
+  // Close a burst at 16 beats, at a 4 KiB page end and at the packet end,
+  // which can come after the last written beat when the packet is cut
+  assign burst_close = (flush && ((burst_count == 5'(BURST_BEATS - 1)) || (&flush_addr[11:6])))
+                     || (accept && res_in.tlast && (flush || (burst_count != '0)));
   assign burst_in.addr = (burst_count == '0) ? flush_addr : burst_start;
-  assign burst_in.len = burst_count[3:0];
+  assign burst_in.len = 4'(burst_count + 5'(flush) - 5'd1);
   assign burst_in.slot = close_slot;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       burst_count <= '0;
+    end else if (burst_close) begin
+      burst_count <= '0;
     end else if (flush) begin
-      burst_count <= burst_close ? '0 : burst_count + 1'b1;
+      burst_count <= burst_count + 1'b1;
     end
   end
 
@@ -400,7 +418,7 @@ module sx_out_dma
 
   always_comb begin
     cpl_entry = slot_beat[cpl_ptr];
-    if (cpl_entry[3:0] == KIND_RESULT) begin
+    if (cpl_entry[ENTRY_KIND_LOW+:4] == KIND_RESULT) begin
       cpl_entry[WRITE_ERROR_BIT] = slot_error[cpl_ptr] || carry_error;
     end
   end
@@ -431,7 +449,7 @@ module sx_out_dma
       end
       if (response && tag_head.completion && response_error) begin
         carry_error <= 1'b1;
-      end else if (pick_cpl && (cpl_entry[3:0] == KIND_RESULT)) begin
+      end else if (pick_cpl && (cpl_entry[ENTRY_KIND_LOW+:4] == KIND_RESULT)) begin
         carry_error <= 1'b0;
       end
     end

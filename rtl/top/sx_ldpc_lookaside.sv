@@ -154,6 +154,7 @@ module sx_ldpc_lookaside
   logic [       G_W-1:0] llr_g;
   logic [AXI_ADDR_W-1:5] res_addr;
   logic [          31:0] res_size;
+  logic [HOST_TAG_W-1:0] res_tag;
   logic                  llr_room;
   logic                  res_room;
 
@@ -279,6 +280,7 @@ module sx_ldpc_lookaside
       .llr_g     (llr_g),
       .res_addr  (res_addr),
       .res_size  (res_size),
+      .res_tag   (res_tag),
       .llr_room  (llr_room),
       .res_room  (res_room)
   );
@@ -303,6 +305,7 @@ module sx_ldpc_lookaside
       .job_ready  (res_room),
       .job_addr   (res_addr),
       .job_size   (res_size),
+      .job_tag    (res_tag),
       .res_in     (res_out.sink),
       .cpl_base   (cpl_base),
       .cpl_log2   (cpl_log2),

@@ -1,0 +1,75 @@
+// Lookaside register block checker
+
+module sx_front_ring_regs_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        host_psel,
+    input logic        host_penable,
+    input logic        host_pready,
+    input logic        host_pslverr,
+    input logic        core_psel,
+    input logic        core_penable,
+    input logic        core_pready,
+    input logic [11:0] core_paddr,
+    input logic        core_pwrite,
+    input logic [31:0] core_pwdata,
+    input logic        push_valid,
+    input logic        push_done,
+    input logic        irq
+);
+
+  logic rst_n_q;
+
+  always_ff @(posedge clk) rst_n_q <= rst_n;
+
+  // Host responses come only in an access phase
+  a_host_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_pready |-> host_psel && host_penable);
+
+  a_host_error :
+  assert property (@(posedge clk) disable iff (!rst_n) host_pslverr |-> host_pready);
+
+  // Core transfers follow the setup and access phases with a stable request
+  a_core_setup :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      core_psel && !core_penable |=> core_psel && core_penable);
+
+  a_core_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      core_psel && core_penable && !core_pready |=> core_psel && core_penable
+      && $stable(core_paddr) && $stable(core_pwrite) && $stable(core_pwdata));
+
+  a_core_enable :
+  assert property (@(posedge clk) disable iff (!rst_n) core_penable |-> core_psel);
+
+  // A push completes once, while it is offered
+  a_push_done :
+  assert property (@(posedge clk) disable iff (!rst_n) push_done |-> push_valid);
+
+  a_push_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) push_done |=> !push_done);
+
+  // Nothing is offered in the cycle after reset
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n_q |-> !host_pready && !core_psel && !irq);
+
+endmodule
+
+bind sx_front_ring_regs sx_front_ring_regs_chk u_sx_front_ring_regs_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .host_psel   (host.psel),
+    .host_penable(host.penable),
+    .host_pready (host.pready),
+    .host_pslverr(host.pslverr),
+    .core_psel   (core.psel),
+    .core_penable(core.penable),
+    .core_pready (core.pready),
+    .core_paddr  (core.paddr),
+    .core_pwrite (core.pwrite),
+    .core_pwdata (core.pwdata),
+    .push_valid  (push_valid),
+    .push_done   (push_done),
+    .irq         (irq)
+);
