@@ -32,16 +32,19 @@ setup:
 	$(PYTHON) -m pip install --quiet -r requirements.txt
 
 lint:
-	@$(PYTHON) scripts/gen_regs.py --check
-	@$(PYTHON) scripts/lint.py --filelist $(RTL_F) --tops "$(LINT_TOPS)" \
+	@start=$$(date +%s); \
+	$(PYTHON) scripts/gen_regs.py --check && \
+	$(PYTHON) scripts/lint.py --filelist $(RTL_F) --tops "$(LINT_TOPS)" \
 		--waivers rtl/lint/waivers.vlt --unit-waivers rtl/lint/unit_waivers.vlt \
-		--build $(BUILD)/lint
+		--build $(BUILD)/lint; status=$$?; \
+	echo "== lint took $$(( $$(date +%s) - start )) s"; exit $$status
 
 test:
 	@rm -rf $(RESULTS) && mkdir -p $(RESULTS)
 	@status=0; for t in $(TEST_TARGETS); do \
-		echo "== $$t"; \
+		echo "== $$t"; start=$$(date +%s); \
 		$(MAKE) --no-print-directory $$t; echo $$? > $(RESULTS)/$$t.rc; \
+		echo "== $$t took $$(( $$(date +%s) - start )) s"; \
 	done; \
 	$(PYTHON) scripts/test_summary.py --results $(RESULTS) \
 		--targets "$(TEST_TARGETS)" --known dv/known_issues.txt || status=1; \
@@ -49,8 +52,10 @@ test:
 
 elab:
 	@mkdir -p $(BUILD)/elab
+	@start=$$(date +%s); \
 	$(PYTHON) scripts/elab.py --filelist $(RTL_F) --tops "$(ELAB_TOPS)" \
-		--build $(BUILD)/elab
+		--build $(BUILD)/elab; status=$$?; \
+	echo "== elab took $$(( $$(date +%s) - start )) s"; exit $$status
 
 clean:
 	rm -rf $(BUILD)
