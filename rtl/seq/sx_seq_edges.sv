@@ -350,7 +350,8 @@ module sx_seq_edges
   // Swap the bank half when the shift is odd, so each pass reads and writes one address
   assign shift_odd = split && (shift_value[0] ^ shift_meta.odd_pass);
 
-  // Record the shift of the last use of every column; the second pass uses the same record
+  // Record the shift of the last use of every column; the second pass uses the same record.
+  // A read-only read leaves the column as it was written, so it keeps the record.
   always_ff @(posedge clk) begin
     if (!rst_n || !run) begin
       record_valid <= 1'b0;
@@ -359,7 +360,7 @@ module sx_seq_edges
       end
     end else begin
       record_valid <= shift_valid;
-      if (shift_valid && (shift_meta.odd_pass || !split)) begin
+      if (shift_valid && !shift_meta.tag.read_only && (shift_meta.odd_pass || !split)) begin
         rotation[shift_column] <= shift_value;
       end
     end

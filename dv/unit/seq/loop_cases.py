@@ -35,7 +35,17 @@ CASES = (
     ("loop_bg1_z120_half_one_pass", 1, 120, range(8), 6, 1, 3.0, "half_high", (14, 5), False),
     ("loop_bg1_z256_half_split_gaps", 1, 256, list(range(5)) + [20, 21, 22], 5, 1, 1.5,
      "half_high", (13, 2), False),
+    ("loop_bg2_z40_codeword_in_last_iteration", 2, 40, range(14), None, 1, 1.5, "full", (),
+     False),
+    ("loop_bg1_z64_codeword_in_last_iteration", 1, 64, range(12), None, 1, 2.0, "full", (),
+     False),
+    ("loop_bg2_z224_half_split_codeword_in_last_iteration", 2, 224, range(12), None, 1, 2.0,
+     "half_low", (6,), False),
 )
+
+# A case without max_iter stops one iteration before the model's zero syndrome, so that the
+# block is a codeword after its last iteration and only the read-only pass finds it
+SEARCH_ITERATIONS = 20
 
 
 def repair_map(mode, failed):
@@ -98,6 +108,13 @@ def build(folder, seed):
         # Reference decode
         active_mask = np.zeros(spec.ROWS[bg], dtype=bool)
         active_mask[active] = True
+        if max_iter is None:
+            probe = decoder.decode_block(posterior.astype(np.int16), bg, zc, active_mask,
+                                         SEARCH_ITERATIONS, offset, k, CB_CRC)
+            if not probe.crc_ok or probe.iterations < 2:
+                raise SystemExit(f"loop_cases: {name}: the model converges in "
+                                 f"{probe.iterations} iterations, pick another Es/N0")
+            max_iter = int(probe.iterations) - 1
         result = decoder.decode_block(posterior.astype(np.int16), bg, zc, active_mask, max_iter,
                                       offset, k, CB_CRC)
 

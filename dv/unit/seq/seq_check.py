@@ -150,7 +150,7 @@ class Checker:
             # Rotate by the difference to the column's last use
             s = layer.shift[column]
             rotate = (s - current[column]) % b.zc
-            if not b.split or layer.pass_index == 1:
+            if not layer.read_only and (not b.split or layer.pass_index == 1):
                 current[column] = s
             op = shifts.get(cycle + spec.BANK_LAT)
             wanted = [rotate, b.zc, layer.pass_index]
