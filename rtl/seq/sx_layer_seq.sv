@@ -112,6 +112,17 @@ module sx_layer_seq
   logic                                                syndrome_ok;
   logic             [                      ITER_W-1:0] request_iterations;
 
+  // Iteration probe. A testbench monitor binds to these names, so nothing in
+  // the design reads the decision fields.
+  logic                                                iteration_start;
+  logic                                                iteration_read_only;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                                iteration_decision;
+  logic                                                iteration_zero;
+  logic             [                      ITER_W-1:0] iteration_index;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic             [                      ITER_W-1:0] started;
+
   // Take a code block unless the test engine has asked for the array. The
   // handshake outputs are gated with rst_n so that none completes in reset.
   assign bank.loaded_ready = rst_n && (state == SEQ_IDLE) && !sweep.test_request;
@@ -168,6 +179,20 @@ module sx_layer_seq
       end
     end
   end
+
+  // Number the passes as their first reads issue
+  always_ff @(posedge clk) begin
+    if (!rst_n || !run) begin
+      started <= '0;
+    end else if (iteration_start && !iteration_read_only) begin
+      started <= started + 1'b1;
+    end
+  end
+
+  // Report each syndrome decision with the pass it closes
+  assign iteration_decision = iteration_end || pass_end;
+  assign iteration_zero = pass_end ? !(read_only_failed || np.parity_fail) : !iteration_fail;
+  assign iteration_index = iteration_start ? started : iterations;
 
   // Run the code block
   always_ff @(posedge clk) begin
@@ -383,7 +408,9 @@ module sx_layer_seq
       .edge_slot     (edge_slot),
       .edge_index    (edge_slot_index),
       .edge_entry    (edge_entry),
-      .reads_done    (reads_done)
+      .reads_done    (reads_done),
+      .iteration_start(iteration_start),
+      .iteration_read_only(iteration_read_only)
   );
 
   // Write issue

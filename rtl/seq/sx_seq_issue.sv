@@ -43,7 +43,10 @@ module sx_seq_issue
     output logic             [      DEG_W-1:0] edge_index,
     output seq_edge_slot_t                     edge_entry,
     // Layer whose last phase 1 issues in the next cycle
-    output logic                               reads_done
+    output logic                               reads_done,
+    // First read of an iteration or of the read-only pass, in the cycle it issues
+    output logic                               iteration_start,
+    output logic                               iteration_read_only
 );
 
   localparam int P1_DELAY = BANK_LAT + SHIFT_STAGES;
@@ -213,6 +216,10 @@ module sx_seq_issue
   assign p1_edge        = delay_op[P1_DELAY].edge_index;
   assign p1_qaddr       = delay_op[P1_DELAY].qaddr;
   assign p1_iter0       = delay_op[P1_DELAY].iter0;
+
+  // Mark the first read of each pass over the layers
+  assign iteration_start     = issued && issued_read.first && issued_read.tag.iter_first;
+  assign iteration_read_only = issued_read.tag.read_only;
 
   // A write may issue in the cycle of its layer's last phase 1
   assign reads_done     = delay_valid[P1_DELAY-1] && delay_op[P1_DELAY-1].last;

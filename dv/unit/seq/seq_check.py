@@ -210,7 +210,40 @@ class Checker:
         self._check_flight()
         self._check_qram()
         self._check_termination(dones, requests, request_valid, responses, reads)
+        self._check_probe()
         return self.errors
+
+    def _check_probe(self):
+        """The iteration probe pulses at each pass's first read and at its decision."""
+        b = self.b
+        wanted_starts = {}
+        wanted_decisions = {}
+        for layer in b.layers:
+            if layer.read_cycles and layer.pass_index == 0 and layer is self._first_of(layer):
+                index = b.max_iter if layer.read_only else layer.iteration - 1
+                wanted_starts[layer.read_cycles[0]] = [int(layer.read_only), index]
+        for iteration in range(1, b.max_iter + 2):
+            layers = [layer for layer in b.layers if layer.iteration == iteration]
+            if any(layer.done is None for layer in layers):
+                break
+            read_only = iteration == b.max_iter + 1
+            if read_only:
+                zero = not any(layer.done[1] for layer in layers)
+            else:
+                zero = not any(layer.done[1] or layer.done[2] for layer in layers)
+            index = b.max_iter if read_only else iteration - 1
+            wanted_decisions[max(layer.done[0] for layer in layers)] = [int(zero), index]
+        for tag, wanted, name in (("IS", wanted_starts, "iteration_start"),
+                                  ("ID", wanted_decisions, "iteration_decision")):
+            got = {c: [int(v) for v in values] for c, values in self.of(tag)}
+            for cycle in sorted(set(got) | set(wanted)):
+                if got.get(cycle) != wanted.get(cycle):
+                    self.error(f"cycle {cycle}: {name} {got.get(cycle)}, expected "
+                               f"{wanted.get(cycle)}")
+                    return
+
+    def _first_of(self, layer):
+        return next(l for l in self.b.layers if l.iteration == layer.iteration)
 
     def _match_writes(self, p2s, writes, until):
         """Match phase 2 ops to the layers in order, in their write order."""

@@ -318,6 +318,12 @@ module sx_seq_tb;
         $fdisplay(trace, "%0d P2 %0d %0d %0d %0d %0d %0d %0d", cycle, np_if.p2_slot, np_if.p2_first,
                   np_if.p2_last, np_if.p2_index, np_if.p2_qaddr, np_if.p2_addr, np_p2_read_only);
       end
+      if (dut.iteration_start) begin
+        $fdisplay(trace, "%0d IS %0d %0d", cycle, dut.iteration_read_only, dut.iteration_index);
+      end
+      if (dut.iteration_decision) begin
+        $fdisplay(trace, "%0d ID %0d %0d", cycle, dut.iteration_zero, dut.iteration_index);
+      end
       if (sweep_if.decoder_idle != last_idle) begin
         $fdisplay(trace, "%0d I %0d", cycle, sweep_if.decoder_idle);
       end
