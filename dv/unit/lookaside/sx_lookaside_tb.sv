@@ -185,6 +185,8 @@ module sx_lookaside_tb;
   int unsigned seed;
   longint unsigned cycle;
   bit consumer_on;
+  int tail;
+  int core_offset = 0;
   bit apb_busy = 1'b0;
   int consumer_delay;
 
@@ -289,6 +291,10 @@ module sx_lookaside_tb;
   endfunction
 
   function automatic void put_descriptor(int index, job_t job);
+    put_entry(index % RING_ENTRIES, job);
+  endfunction
+
+  function automatic void put_entry(int entry_index, job_t job);
     logic [511:0] beat;
     addr_t entry;
     beat = '0;
@@ -296,7 +302,7 @@ module sx_lookaside_tb;
     beat[128+:64] = 64'(job.llr);
     beat[192+:64] = 64'(job.res);
     beat[256+:32] = 32'(job.size);
-    entry = RING_BASE + addr_t'(index % RING_ENTRIES) * 64;
+    entry = RING_BASE + addr_t'(entry_index) * 64;
     u_mem.poke(entry, beat);
   endfunction
 
@@ -399,7 +405,7 @@ module sx_lookaside_tb;
       logic [255:0] entry;
       int timer;
       timer = 0;
-      while (u_core.jobs.size() <= k && timer < TIMEOUT) begin
+      while (u_core.jobs.size() <= k - core_offset && timer < TIMEOUT) begin
         @(posedge clk);
         timer++;
       end
@@ -408,7 +414,7 @@ module sx_lookaside_tb;
         return;
       end
       for (int w = 0; w < 4; w++) begin
-        if (u_core.jobs[k][w] != jobs[k].words[w]) fail($sformatf("job %0d word %0d differs", k, w));
+        if (u_core.jobs[k - core_offset][w] != jobs[k].words[w]) fail($sformatf("job %0d word %0d differs", k, w));
       end
       total = jobs[k].payload + 2;
       for (int b = 0; b < total; b++) send_beat(beat_of(k, b), b == total - 1);
@@ -435,7 +441,6 @@ module sx_lookaside_tb;
   // Host side: take completions and move CPL_TAIL
   initial begin
     logic [31:0] head;
-    int tail;
     consumer_on = 0;
     consumer_delay = 0;
     tail = 0;
@@ -659,6 +664,64 @@ module sx_lookaside_tb;
     if (!irq) fail("interrupt low with DESC_ERROR enabled");
     check_llr(base, 1);
     close_case("desc_error");
+
+    // Reset in mid-traffic, then an access in the first cycle after it
+    $display("[%0d] reset_mid_traffic", cycle);
+    base = 27;
+    for (int k = 0; k < 2; k++) jobs.push_back(make_job(base + k, 3000, 32 * 40, 30));
+    consumer_on = 0;
+    for (int b = 0; b < 32; b++) res_queue.push_back({b == 31, beat_of(24, b)});
+    begin
+      int timer;
+      timer = 0;
+      while (!(host.awvalid && host.awready) && timer < 2000) begin
+        @(posedge clk);
+        timer++;
+      end
+      if (timer >= 2000) fail("no write in flight before reset");
+    end
+    @(negedge clk);
+    rst_n = 0;
+    res_queue.delete();
+    repeat (4) begin
+      @(negedge clk);
+      if (host.arvalid || host.awvalid || host.wvalid || host.rready || host.bready
+          || apb.pready || llr_in.tvalid || res_out.tready || irq)
+        fail("a port offers or accepts a transfer in reset");
+    end
+    u_core.jobs.delete();
+    u_core.packets.delete();
+    u_core.beats.delete();
+    u_core.open_jobs = 0;
+    expected_cpl.delete();
+    tail = 0;
+    core_offset = base;
+    rst_n = 1;
+    access(1'b0, ADDR_RING_TAIL, '0, data, error);
+    if (error || data != '0) fail($sformatf("first access after reset: %h error %0d", data, error));
+    reg_read(ADDR_RING_HEAD, data);
+    if (data != '0) fail($sformatf("RING_HEAD is %0d after reset", data));
+    reg_read(ADDR_CPL_HEAD, data);
+    if (data != '0) fail($sformatf("CPL_HEAD is %0d after reset", data));
+    reg_write(ADDR_RING_BASE_LO, RING_BASE[31:0]);
+    reg_write(ADDR_RING_BASE_HI, 32'(RING_BASE[39:32]));
+    reg_write(ADDR_RING_SIZE, 32'(RING_LOG2));
+    reg_write(ADDR_CPL_BASE_LO, CPL_BASE[31:0]);
+    reg_write(ADDR_CPL_BASE_HI, 32'(CPL_BASE[39:32]));
+    reg_write(ADDR_CPL_SIZE, 32'(CPL_LOG2));
+    u_mem.read_fault.delete();
+    u_mem.write_fault.delete();
+    put_entry(0, jobs[base]);
+    put_entry(1, jobs[base + 1]);
+    reg_write(ADDR_RING_HEAD, 32'd2);
+    consumer_on = 1;
+    fork
+      check_llr(base, 2);
+      produce_results(base, 2);
+    join
+    wait_completions();
+    check_buffers(base, 2);
+    close_case("reset_mid_traffic");
 
     if (u_mem.errors != 0) begin
       $display("FAIL host_protocol (%0d errors)", u_mem.errors);
