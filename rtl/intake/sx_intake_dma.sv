@@ -90,7 +90,7 @@ module sx_intake_dma
   // Count a packet in beats, at least one
   always_comb begin
     job_in.addr  = job_addr;
-    job_in.beats = BEATS_W'((job_g + G_W'(LLR_BEAT - 1)) >> BEAT_SHIFT);
+    job_in.beats = BEATS_W'(((G_W + 1)'(job_g) + (G_W + 1)'(LLR_BEAT - 1)) >> BEAT_SHIFT);
     if (job_g == '0) job_in.beats = BEATS_W'(1);
   end
 

@@ -534,8 +534,21 @@ module sx_lookaside_tb;
     if (!error) fail("RING_TAIL write accepted");
     access(1'b1, ADDR_CPL_HEAD, 32'h3, data, error);
     if (!error) fail("CPL_HEAD write accepted");
-    reg_read(ADDR_FAILED_GROUPS, data);
-    if (data != 32'hC0DE_0048) fail($sformatf("forwarded read gave %h", data));
+    begin
+      longint unsigned start;
+      longint unsigned forwarded;
+      longint unsigned local_time;
+      start = cycle;
+      reg_read(ADDR_FAILED_GROUPS, data);
+      forwarded = cycle - start;
+      if (data != 32'hC0DE_0048) fail($sformatf("forwarded read gave %h", data));
+      start = cycle;
+      reg_read(ADDR_RING_HEAD, data);
+      local_time = cycle - start;
+      $display("[%0d] forwarded access %0d cycles, local access %0d cycles", cycle, forwarded,
+               local_time);
+      if (forwarded != local_time + 3) fail("a forwarded access does not take three wait states");
+    end
     reg_write(ADDR_RING_BASE_LO, RING_BASE[31:0]);
     reg_write(ADDR_RING_BASE_HI, 32'(RING_BASE[39:32]));
     reg_write(ADDR_RING_SIZE, 32'(RING_LOG2));
