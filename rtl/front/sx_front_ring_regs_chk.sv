@@ -18,10 +18,6 @@ module sx_front_ring_regs_chk (
     input logic        irq
 );
 
-  logic rst_n_q;
-
-  always_ff @(posedge clk) rst_n_q <= rst_n;
-
   // Host responses come only in an access phase
   a_host_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -52,7 +48,7 @@ module sx_front_ring_regs_chk (
 
   // Nothing is offered in the cycle after reset
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n_q |-> !host_pready && !core_psel && !irq);
+  assert property (@(posedge clk) !rst_n |=> !host_pready && !core_psel && !irq);
 
 endmodule
 

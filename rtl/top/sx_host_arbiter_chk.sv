@@ -16,10 +16,6 @@ module sx_host_arbiter_chk (
     input logic        llr_arvalid
 );
 
-  logic rst_n_q;
-
-  always_ff @(posedge clk) rst_n_q <= rst_n;
-
   // At most one source wins, and only one that asks
   a_grant_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant));
@@ -42,7 +38,7 @@ module sx_host_arbiter_chk (
 
   // Nothing is offered or taken in the cycle after reset
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n_q |-> !arvalid && !rready);
+  assert property (@(posedge clk) !rst_n |=> !arvalid && !rready);
 
 endmodule
 
