@@ -43,7 +43,11 @@ def main():
             missing.append(target)
             continue
         code_file = pathlib.Path(args.results) / f"{target}.rc"
-        code = code_file.read_text().strip() if code_file.exists() else "0"
+        if not code_file.exists():
+            print(f"{target} left no exit code")
+            missing.append(target)
+            continue
+        code = code_file.read_text().strip()
         if code != "0" and not any(f and f[0] == "FAIL" for f in lines):
             print(f"{target} exited with {code} but reported no failing case")
             missing.append(target)
