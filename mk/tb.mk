@@ -10,69 +10,83 @@ TB_IFS    := rtl/pkg/sx_pkg.sv rtl/if/sx_apb_if.sv rtl/if/sx_axis_if.sv rtl/if/s
 TB_MODELS := dv/tb/sx_tb_pkg.sv dv/tb/sx_apb_bfm.sv dv/tb/sx_axis_src_bfm.sv \
 	dv/tb/sx_axis_sink_bfm.sv dv/tb/sx_axi_mem_bfm.sv dv/tb/sx_port_chk.sv
 
+# The iteration monitor binds to the probe signals of sx_layer_seq. A design
+# without them builds without the monitor, and every iteration point then
+# reports its target as not measured.
+TB_ITER_PROBE := $(shell grep -qw iteration_start rtl/seq/sx_layer_seq.sv 2>/dev/null && echo yes)
+TB_ITER_FILES := $(if $(TB_ITER_PROBE),+define+SX_ITER_PROBE dv/tb/sx_iter_mon.sv dv/tb/sx_iter_mon_bind.sv)
+
 TB_SIM_FLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
 	-Wno-fatal -j 0 --build-jobs 0
 
-# The self-tests take longer to compile than to run, so they build as one
+# The self-test takes longer to compile than to run, so it builds as one
 # C++ file without optimization and with little loop unrolling.
 TB_QUICK_FLAGS := $(TB_SIM_FLAGS) --unroll-count 4 \
 	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 VM_PARALLEL_BUILDS=0"
 
-# The top-level cases are short, so the full design builds with little C++
-# optimization to halve its compile time.
+# The full design builds with little C++ optimization to halve its compile time
 TB_TOP_FLAGS := $(TB_SIM_FLAGS) -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 TB_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+1
 
-.PHONY: test-bfm test-top
+TB_TOP_SIM := $(TB_BUILD)/top/obj/sim
+TB_GENERATOR := $(PYTHON) dv/model/gen_cases.py --out {out} --suite {suite}
+
+.PHONY: test-bfm test-top test-top-long tb-top-build
 
 test-bfm:
-	@rm -rf $(TB_BUILD)/bfm $(TB_BUILD)/standin
-	@mkdir -p $(TB_BUILD)/bfm $(TB_BUILD)/standin $(RESULTS)
-	@echo "test-bfm: building the model self-test and the testbench on the stand-in"
-	@$(VERILATOR) $(TB_QUICK_FLAGS) -Mdir $(TB_BUILD)/bfm/obj -o sim $(TB_IFS) $(TB_MODELS) \
-		dv/tb/sx_bfm_tb.sv --top-module sx_bfm_tb > $(TB_BUILD)/bfm/build.log 2>&1 & \
-	$(VERILATOR) $(TB_QUICK_FLAGS) -DSX_TB_DUT=sx_inline_standin -Mdir $(TB_BUILD)/standin/obj \
-		-o sim $(TB_IFS) dv/tb/sx_inline_standin.sv -f dv/tb/tb.f --top-module sx_tb_top \
-		> $(TB_BUILD)/standin/build.log 2>&1 & \
-	wait
-	@echo "test-bfm: running the model self-test"
-	@if [ -x $(TB_BUILD)/bfm/obj/sim ]; then \
+	@rm -rf $(TB_BUILD)/bfm
+	@mkdir -p $(TB_BUILD)/bfm $(RESULTS)
+	@echo "test-bfm: building the model self-test"
+	@if $(VERILATOR) $(TB_QUICK_FLAGS) -Mdir $(TB_BUILD)/bfm/obj -o sim $(TB_IFS) $(TB_MODELS) \
+		dv/tb/sx_bfm_tb.sv --top-module sx_bfm_tb > $(TB_BUILD)/bfm/build.log 2>&1; then \
+		echo "test-bfm: running the model self-test"; \
 		$(TB_BUILD)/bfm/obj/sim +seed=1 $(TB_RUN_FLAGS) > $(TB_BUILD)/bfm/run.log 2>&1; \
-		grep -E '^(PASS|FAIL) ' $(TB_BUILD)/bfm/run.log > $(TB_BUILD)/bfm/results.txt; \
+		grep -E '^(PASS|FAIL) ' $(TB_BUILD)/bfm/run.log > $(RESULTS)/test-bfm.txt; \
 		grep -qE '^\[[0-9]+\] done$$' $(TB_BUILD)/bfm/run.log \
-			|| echo "FAIL bfm_selftest stopped early, see $(TB_BUILD)/bfm/run.log" >> $(TB_BUILD)/bfm/results.txt; \
+			|| echo "FAIL bfm_selftest stopped early, see $(TB_BUILD)/bfm/run.log" >> $(RESULTS)/test-bfm.txt; \
 	else \
 		tail -20 $(TB_BUILD)/bfm/build.log; \
-		echo "FAIL bfm_build see $(TB_BUILD)/bfm/build.log" > $(TB_BUILD)/bfm/results.txt; \
+		echo "FAIL bfm_build see $(TB_BUILD)/bfm/build.log" > $(RESULTS)/test-bfm.txt; \
 	fi
-	@cat $(TB_BUILD)/bfm/results.txt
-	@echo "test-bfm: running the top-level testbench on the stand-in"
-	@if [ -x $(TB_BUILD)/standin/obj/sim ]; then \
-		$(PYTHON) dv/tb/run_cases.py --sim $(TB_BUILD)/standin/obj/sim \
-			--tests dv/tb/standin_tests.txt --cases $(TB_BUILD)/standin/cases \
-			--generator "$(PYTHON) dv/tb/standin_cases.py --out {out} --suite {suite}" \
-			--logs $(TB_BUILD)/standin/logs --results $(TB_BUILD)/standin/results.txt \
-			--timeout 120 --jobs $(TB_JOBS) --no-targets; \
-	else \
-		tail -20 $(TB_BUILD)/standin/build.log; \
-		echo "FAIL standin_build see $(TB_BUILD)/standin/build.log" > $(TB_BUILD)/standin/results.txt; \
-	fi
-	@cat $(TB_BUILD)/bfm/results.txt $(TB_BUILD)/standin/results.txt > $(RESULTS)/test-bfm.txt
+	@cat $(RESULTS)/test-bfm.txt
 	@! grep -q '^FAIL' $(RESULTS)/test-bfm.txt
 
-test-top:
-	@rm -rf $(TB_BUILD)/top
-	@mkdir -p $(TB_BUILD)/top $(RESULTS)
-	@echo "test-top: building sx_tb_top on $(TB_TOP_F)"
-	@if $(VERILATOR) $(TB_TOP_FLAGS) -Mdir $(TB_BUILD)/top/obj -o sim -f $(TB_TOP_F) $(TB_CHK_F) \
-		-f dv/tb/tb.f --top-module sx_tb_top > $(TB_BUILD)/top/build.log 2>&1; then \
-		$(PYTHON) dv/tb/run_cases.py --sim $(TB_BUILD)/top/obj/sim --tests dv/tb/top_tests.txt \
-			--cases $(TB_BUILD)/top/cases \
-			--generator "$(PYTHON) dv/model/gen_cases.py --out {out} --suite {suite}" \
-			--logs $(TB_BUILD)/top/logs --results $(RESULTS)/test-top.txt --jobs $(TB_JOBS); \
-	else \
+# Build the top-level testbench once; the runs below share it
+tb-top-build:
+	@rm -rf $(TB_BUILD)/top/obj
+	@mkdir -p $(TB_BUILD)/top
+	@echo "tb-top-build: building sx_tb_top on $(TB_TOP_F), iteration probe: $(or $(TB_ITER_PROBE),absent)"
+	@if ! $(VERILATOR) $(TB_TOP_FLAGS) -Mdir $(TB_BUILD)/top/obj -o sim -f $(TB_TOP_F) $(TB_CHK_F) \
+		-f dv/tb/tb.f $(TB_ITER_FILES) --top-module sx_tb_top > $(TB_BUILD)/top/build.log 2>&1; then \
 		tail -20 $(TB_BUILD)/top/build.log; \
-		echo "FAIL top_build see $(TB_BUILD)/top/build.log" > $(RESULTS)/test-top.txt; \
+		rm -f $(TB_TOP_SIM); \
+	fi
+
+# Run a test list on the built testbench: $(call tb_run,LIST,NAME)
+define tb_run
+	@mkdir -p $(RESULTS)
+	@if [ -x $(TB_TOP_SIM) ]; then \
+		$(PYTHON) dv/tb/run_cases.py --sim $(TB_TOP_SIM) --tests $(1) \
+			--cases $(TB_BUILD)/$(2)/cases --generator "$(TB_GENERATOR)" \
+			--logs $(TB_BUILD)/$(2)/logs --results $(RESULTS)/$(2).txt --jobs $(TB_JOBS); \
+	else \
+		echo "FAIL top_build see $(TB_BUILD)/top/build.log" > $(RESULTS)/$(2).txt; \
 		exit 1; \
 	fi
+endef
+
+test-top: tb-top-build
+	$(call tb_run,dv/tb/top_tests.txt,test-top)
+
+# Long random runs and the largest transport blocks, outside CI
+test-top-long: tb-top-build
+	@mkdir -p $(RESULTS)
+	@rm -f $(RESULTS)/test-top-long.txt $(RESULTS)/test-top-long.rc
+	@$(MAKE) --no-print-directory test-top-long-run; echo $$? > $(RESULTS)/test-top-long.rc
+	@$(PYTHON) scripts/test_summary.py --results $(RESULTS) --targets test-top-long \
+		--known dv/known_issues.txt
+
+.PHONY: test-top-long-run
+test-top-long-run:
+	$(call tb_run,dv/tb/top_long_tests.txt,test-top-long)

@@ -23,8 +23,10 @@ from sxmodel import (  # noqa: E402
     tables,
     transmit,
 )
-from sxmodel.block import Faults  # noqa: E402
+from sxmodel.block import Faults, active_rows  # noqa: E402
 from sxmodel.job import REJ_NONE, REJECT_NAMES, tbs_for, valid_tbs  # noqa: E402
+
+import random_jobs  # noqa: E402
 
 SEED = 5412
 
@@ -57,6 +59,8 @@ class Case:
     entries: list = field(default_factory=list)
     transports: dict = field(default_factory=dict)
     checks: list = field(default_factory=list)
+    points: dict = field(default_factory=dict)
+    intake: set = field(default_factory=set)
 
     def __post_init__(self):
         self.rng = np.random.default_rng(self.seed)
@@ -148,6 +152,10 @@ class Case:
     def expect(self, index, description, predicate):
         self.checks.append((index, description, predicate))
 
+    def point(self, index, name):
+        """Name job index as a measured point of the iteration-time target."""
+        self.points[index] = name
+
     # Output
     def run(self):
         block = Block(self.config, self.faults)
@@ -162,8 +170,6 @@ class Case:
         for result in results:
             if result.unspecified:
                 raise RuntimeError(f"{self.name}: job {result.index} {result.unspecified}")
-            if result.decoded and split_coverage(result.params):
-                raise RuntimeError(f"{self.name}: job {result.index} covers other columns per E")
         for index, description, predicate in self.checks:
             if not predicate(results[index]):
                 raise RuntimeError(f"{self.name}: job {index} does not {description}")
@@ -198,6 +204,12 @@ class Case:
                 meta.append(f"job {result.index} circulants {result.circulants}")
                 meta.append(f"job {result.index} iterations {sum(result.iterations)}")
                 meta.append(f"job {result.index} passes {result.read_only_passes}")
+                for r in range(result.params.c):
+                    meta.append(f"job {result.index} cb {r} circulants {result.cb_circulants(r)}")
+            if result.index in self.points:
+                meta.append(f"job {result.index} point {self.points[result.index]}")
+            if result.index in self.intake:
+                meta.append(f"job {result.index} intake 1")
         (directory / "meta.txt").write_text("\n".join(meta) + "\n")
         if not quiet:
             decoded = [r for r in results if r.decoded]
@@ -210,16 +222,6 @@ class Case:
                 flush=True,
             )
         return results
-
-
-def split_coverage(params):
-    """True when the two E values of a job cover different columns.
-
-    The specification does not say whether coverage is kept per code block
-    or per transmission, so no case may depend on it.
-    """
-    masks = [raterec.covered_columns(params, count) for count in sorted(set(params.e))]
-    return any((mask != masks[0]).any() for mask in masks[1:])
 
 
 def describe(entry, result):
@@ -237,8 +239,12 @@ def describe(entry, result):
             f"| C {params.c} K' {params.k_prime} Zc {params.zc} F {params.f} Ncb {params.ncb} "
             f"Ncb' {params.ncb_eff} k0 {params.k0} E {min(params.e)}..{max(params.e)}"
         )
-        rows = np.nonzero(result.active_rows)[0]
-        words.append(f"rows {row_ranges(rows)}")
+        sets = []
+        for rows in result.active_rows:
+            text = row_ranges(np.nonzero(rows)[0])
+            if text not in sets:
+                sets.append(text)
+        words.append(f"rows {' / '.join(sets)}")
         words.append(f"| CB ok {sum(result.cb_ok)}/{params.c} TB ok {int(result.tb_ok)}")
         words.append(f"iterations {','.join(str(i) for i in result.iterations)}")
     else:
@@ -551,7 +557,7 @@ def suite_review():
              note="rows 0-6 and 36-45 active")
     expected_rows = list(range(0, 7)) + list(range(36, 46))
     case.expect(0, "activate rows 0-6 and 36-45",
-                lambda r: list(np.nonzero(r.active_rows)[0]) == expected_rows and r.params.f == 0)
+                lambda r: list(np.nonzero(r.active_rows[0])[0]) == expected_rows and r.params.f == 0)
     cases.append(case)
 
     # A codeword reached only in the last allowed iteration
@@ -584,7 +590,7 @@ def suite_review():
     return cases
 
 
-def last_iteration_llrs(a, rate, seed):
+def last_iteration_llrs(a, rate, seed, bg=2):
     """Noisy LLRs of a block that is a codeword only after iteration t (t >= 3).
 
     Unlimited, such a block stops after iteration t + 1, the first with no
@@ -594,7 +600,7 @@ def last_iteration_llrs(a, rate, seed):
     scratch = Case("search", seed)
     for attempt in range(200):
         scratch.entries.clear()
-        scratch.add("s", a, rate=rate, slot=0, max_iter=30, channel="hard")
+        scratch.add("s", a, bg=bg, rate=rate, slot=0, max_iter=30, channel="hard")
         entry = scratch.entries[0]
         free = scratch.run()[0]
         if not free.cb_ok[0] or free.iterations[0] < 4:
@@ -610,12 +616,142 @@ def last_iteration_llrs(a, rate, seed):
     raise RuntimeError("no block found that passes only in its last iteration")
 
 
+def split_rows_g(a, bg, qm, nl, rate, rv=0):
+    """G near rate whose two E values activate different rows in rv's walk."""
+    step = qm * nl
+    base = derive(Job(tbs=a, bg=bg, g=step << 20, qm=qm, nl=nl, rv=rv))
+    centre = round(base.k_prime * base.c / rate / step)
+    columns = tables.CODEWORD_COLUMNS[bg]
+    for distance in range(0, 4 * centre):
+        for q in (centre - distance, centre + distance):
+            if q < base.c or q % base.c == 0:
+                continue
+            params = derive(Job(tbs=a, bg=bg, g=q * step, qm=qm, nl=nl, rv=rv))
+            rows = [active_rows(raterec.covered_columns(params, e, columns), bg) for e in (min(params.e), max(params.e))]
+            if (rows[0] != rows[1]).any():
+                return q * step
+    raise ValueError(f"no G for BG{bg} A {a} near rate {rate} with split rows")
+
+
+def rows_differ(result):
+    return len({tuple(rows) for rows in result.active_rows}) > 1
+
+
+def suite_coverage():
+    """Unequal E whose two values reach different parity columns."""
+    cases = []
+    for bg in (1, 2):
+        case = Case(f"unequal_e_bg{bg}", SEED + 300 + bg)
+        a = tbs_for(bg, 384, 3 if bg == 2 else 2, "some")
+        settings = [
+            dict(qm=8, nl=4, rate=0.9, rv=0, new_data=True, slot=1, channel="mild"),
+            dict(qm=8, nl=4, rate=0.45, rv=2, new_data=False, slot=1, channel="hard"),
+            dict(qm=6, nl=4, rate=0.75, rv=0, new_data=True, slot=2, channel="mild"),
+            dict(qm=6, nl=4, rate=0.9, rv=3, new_data=False, slot=2, channel="hard"),
+            dict(qm=8, nl=2, rate=0.6, rv=1, new_data=True, slot=3, channel="clean"),
+        ]
+        for number, extra in enumerate(settings):
+            g = split_rows_g(a, bg, extra["qm"], extra["nl"], extra.pop("rate"), extra["rv"])
+            key = {1: "s1", 2: "s2", 3: "s3"}[extra["slot"]]
+            case.add(key, a, bg=bg, g=g, note="E values reach different parity columns", **extra)
+        case.expect(0, "give its code blocks different active rows", rows_differ)
+        case.expect(2, "give its code blocks different active rows", rows_differ)
+        case.expect(4, "give its code blocks different active rows", rows_differ)
+        if bg == 2:
+            small = tbs_for(2, 208, 2, "some")
+            g = split_rows_g(small, 2, 4, 3, 0.8)
+            case.add("s4", small, bg=2, g=g, qm=4, nl=3, slot=4, channel="mild", note="Zc 208")
+            case.expect(5, "give its code blocks different active rows", rows_differ)
+        cases.append(case)
+    return cases
+
+
+def suite_limits():
+    """Iteration limits: one iteration on a clean block, a pass in the last one."""
+    cases = []
+    for bg in (1, 2):
+        case = Case(f"bg{bg}", SEED + 400 + bg)
+        a = tbs_for(bg, 36 if bg == 2 else 24, 1, "many" if bg == 2 else "some")
+        case.add("c1", a, bg=bg, rate=0.5, slot=1, max_iter=1, channel="clean",
+                 note="noise free with one iteration allowed")
+        case.expect(0, "pass in one iteration", lambda r: r.cb_ok == [True] and r.iterations == [1])
+        llrs, last, transport = last_iteration_llrs(a, 0.6, SEED + 410 + bg, bg)
+        case.transports["c2"] = transport
+        case.add("c2", a, bg=bg, rate=0.6, slot=2, max_iter=last, channel="hard", llrs=llrs,
+                 note=f"a codeword only in iteration {last}, the last allowed")
+        case.expect(1, "pass in its last iteration",
+                    lambda r, last=last: r.cb_ok == [True] and r.iterations == [last])
+        case.add("c2", a, bg=bg, rate=0.6, slot=3, max_iter=last - 1, channel="hard", llrs=llrs,
+                 note=f"the same block with {last - 1} iterations allowed")
+        case.expect(2, "fail one iteration short", lambda r: r.cb_ok == [False])
+        cases.append(case)
+    return cases
+
+
+ITERATION_RATES = {"1-3": 1 / 3, "1-2": 1 / 2, "2-3": 2 / 3, "0.9": 0.9}
+
+
+def suite_iteration():
+    """The iteration-time grid, one code block per point, plus retransmissions."""
+    cases = []
+    for bg in (1, 2):
+        case = Case(f"bg{bg}", SEED + 500 + bg)
+        slot = 0
+        for zc in (384, 208, 36):
+            a = tbs_for(bg, zc, 1, "some")
+            for label, rate in ITERATION_RATES.items():
+                index = case.add((zc, label), a, bg=bg, rate=rate, slot=slot, max_iter=5,
+                                 channel="fail", note="iteration-time point")
+                case.point(index, f"bg{bg}_zc{zc}_rate{label}")
+                slot += 1
+            if zc == 208:
+                continue
+            for rv in (1, 2, 3):
+                key = (zc, "rv", rv)
+                case.add(key, a, bg=bg, rv=0, rate=0.9, slot=slot, max_iter=2, channel="fail")
+                index = case.add(key, a, bg=bg, rv=rv, new_data=False, rate=0.9, slot=slot,
+                                 max_iter=5, channel="fail", note=f"rv{rv} after rv0, rows with gaps")
+                case.point(index, f"bg{bg}_zc{zc}_rv{rv}")
+                slot += 1
+        cases.append(case)
+    return cases
+
+
+def suite_intake():
+    """Long streams of low-rate, noise-free code blocks for the intake rate."""
+    cases = []
+    a = tbs_for(2, 384, 4, "some")
+    full = derive(Job(tbs=a, bg=2, g=1 << 20))
+    g = 2 * full.ncb_eff * full.c
+    case = Case("new_data", SEED + 600)
+    for number in range(3):
+        index = case.add(number, a, bg=2, g=g, slot=number, max_iter=4, channel="clean",
+                         note="E = 2 Ncb', noise free")
+        case.intake.add(index)
+    cases.append(case)
+    case = Case("retransmission", SEED + 610)
+    for number in range(3):
+        case.add(number, a, bg=2, g=g // 2, slot=number, max_iter=4, channel="clean")
+    for number in range(3):
+        index = case.add(number, a, bg=2, rv=2, new_data=False, g=g, slot=number, max_iter=4,
+                         channel="clean", note="E = 2 Ncb', noise free, combines")
+        case.intake.add(index)
+    cases.append(case)
+    return cases
+
+
 SUITES = {
     "smoke": suite_smoke,
     "bg2": suite_bg2,
     "bg1": suite_bg1,
     "harq_errors": suite_harq_errors,
     "review": suite_review,
+    "coverage": suite_coverage,
+    "limits": suite_limits,
+    "iteration": suite_iteration,
+    "intake": suite_intake,
+    "random": lambda: random_jobs.suite_random(Case),
+    "random_long": lambda: random_jobs.suite_random_long(Case),
 }
 
 

@@ -66,6 +66,9 @@ module sx_mac_model #(
   logic [39:0] fault_addr[$];
   int circulants[int];
   int iterations[int];
+  int cb_circulants[longint];
+  string points[int];
+  bit intake_jobs[int];
 
   // Job instances, one per push
   int inst_job[$];
@@ -111,8 +114,12 @@ module sx_mac_model #(
   int last_commit;
   bit seen_epochs[int];
 
+  // Host faults for the negative runs: a wrong tag or inverted LLRs on job 0
+  string break_name;
+
   initial begin
     serial = 0;
+    if (!$value$plusargs("break=%s", break_name)) break_name = "";
     sweep_kick = plusarg_int("sweep_kick", 0);
     now = 0;
     clear();
@@ -258,6 +265,9 @@ module sx_mac_model #(
     fault_addr.delete();
     circulants.delete();
     iterations.delete();
+    cb_circulants.delete();
+    points.delete();
+    intake_jobs.delete();
 
     // Register writes
     fd = open_case_file(dir, "config.txt", 1);
@@ -331,20 +341,27 @@ module sx_mac_model #(
     end
     if (fd != 0) $fclose(fd);
 
-    // Circulant and iteration counts for the iteration-time target
+    // Circulant counts, measured points and intake jobs
     fd = open_case_file(dir, "meta.txt", 0);
     forever begin
       string word;
       string key;
+      string name;
+      string what;
       int job;
       int count;
+      int r;
       int fields;
       if (fd == 0 || $fgets(line, fd) == 0) break;
-      fields = $sscanf(line, "%s %d %s %d", word, job, key, count);
-      if (fields == 4 && word == "job") begin
-        if (key == "circulants") circulants[job] = count;
-        if (key == "iterations") iterations[job] = count;
-      end
+      fields = $sscanf(line, "%s %d %s %s", word, job, key, name);
+      if (fields != 4 || word != "job") continue;
+      if (key == "point") points[job] = name;
+      if (key == "intake") intake_jobs[job] = 1;
+      if (key == "circulants" && $sscanf(name, "%d", count) == 1) circulants[job] = count;
+      if (key == "iterations" && $sscanf(name, "%d", count) == 1) iterations[job] = count;
+      if (key == "cb" && $sscanf(line, "%s %d %s %d %s %d", word, job, key, r, what, count) == 6
+          && what == "circulants")
+        cb_circulants[longint'(job) * 1024 + r] = count;
     end
     if (fd != 0) $fclose(fd);
 
@@ -400,7 +417,12 @@ module sx_mac_model #(
   // Queue a job's packet on the LLR stream
   function automatic void stream_packet(int job);
     for (int b = 0; b < llr_beats[job]; b++) begin
-      u_llr.push(llr_data[llr_first[job]+b], llr_last[llr_first[job]+b]);
+      llr_beat_t data;
+      data = llr_data[llr_first[job]+b];
+      if (break_name == "llr_sign" && job == 0) begin
+        for (int i = 0; i < LLRS_PER_BEAT; i++) data[8*i+:8] = -data[8*i+:8];
+      end
+      u_llr.push(data, llr_last[llr_first[job]+b]);
     end
   endfunction
 
@@ -434,7 +456,8 @@ module sx_mac_model #(
       reg_write(REG_JOB_DESC0, desc0[job], 0);
       reg_write(REG_JOB_DESC0 + 12'h4, desc1[job], 0);
       reg_write(REG_JOB_DESC0 + 12'h8, desc2[job], 0);
-      reg_write(REG_JOB_DESC0 + 12'hC, desc3[job], 0);
+      reg_write(REG_JOB_DESC0 + 12'hC,
+                desc3[job] ^ (break_name == "desc_tag" && job == 0 ? 32'h0001_0000 : 32'h0), 0);
       if (prestaged == job) prestaged = -1;
       else stream_packet(job);
       inst = inst_job.size();

@@ -66,6 +66,18 @@ package sx_tb_pkg;
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
 
+  // Code blocks seen by the iteration monitor, one entry per code block
+  int iter_cb_handle[$];
+  int iter_cb_r[$];
+  int iter_cb_startup[$];
+  int iter_cb_read_only[$];
+  int iter_cb_readout[$];
+  int iter_cb_first[$];
+  int iter_cb_count[$];
+  int iter_cb_abandoned[$];
+  int iter_cycles[$];
+  bit iter_flush;
+
   // Error log and run state
   int unsigned error_count;
   string first_error;

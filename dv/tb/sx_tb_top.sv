@@ -1,9 +1,5 @@
 // Inline top-level testbench
 
-`ifndef SX_TB_DUT
-`define SX_TB_DUT sx_ldpc_inline
-`endif
-
 module sx_tb_top;
   import sx_tb_pkg::*;
 
@@ -20,7 +16,7 @@ module sx_tb_top;
   sx_axis_if #(.DATA_W(RES_W)) res_if ();
   sx_axi_if sb_if ();
 
-  `SX_TB_DUT u_dut (
+  sx_ldpc_inline u_dut (
       .clk         (clk),
       .rst_n       (rst_n),
       .irq         (irq),
@@ -102,6 +98,7 @@ module sx_tb_top;
   int backpressure;
   int latency;
   bit measure;
+  bit intake;
   bit reset_test;
   longint unsigned timeout;
   longint unsigned rng;
@@ -266,77 +263,203 @@ module sx_tb_top;
 
   // Measurements against the targets
 
-  function automatic void report_measurements();
-    longint unsigned total_llrs;
-    longint unsigned total_cycles;
+  // Record the cycles in which the LLR source offers nothing
+  longint unsigned source_idle[$];
+  always @(posedge clk) begin
+    if (rst_n && intake && u_mac.packets_seen > 0 && !llr_if.tvalid) source_idle.push_back(u_mac.now);
+  end
+
+  function automatic void report_intake();
+    longint unsigned llrs;
+    longint unsigned first;
+    longint unsigned last;
+    int timed;
+    int idle;
     real rate;
-    total_llrs   = 0;
-    total_cycles = 0;
+    llrs  = 0;
+    first = 0;
+    last  = 0;
+    timed = 0;
     for (int job = 0; job < u_mac.desc0.size(); job++) begin
       int inst;
-      longint unsigned llrs;
+      longint unsigned count;
       longint unsigned cycles;
       inst = u_mac.job_inst[job];
       if (inst < 0 || u_mac.inst_llr_start[inst] == 0) continue;
-      llrs   = longint'(u_mac.desc1[job][23:0]);
+      count  = longint'(u_mac.desc1[job][23:0]);
       cycles = u_mac.inst_llr_end[inst] - u_mac.inst_llr_start[inst] + 1;
-      total_llrs += llrs;
-      total_cycles += cycles;
-      $display("MEASURE intake job %0d: %0d LLRs in %0d cycles, %.2f LLRs per clock", job, llrs,
-               cycles, real'(llrs) / real'(cycles));
-      report_iteration(job, inst);
+      $display("MEASURE intake job %0d: %0d LLRs in %0d cycles, %.2f LLRs per clock", job, count,
+               cycles, real'(count) / real'(cycles));
+      if (!u_mac.intake_jobs.exists(job)) continue;
+      if (timed == 0 || u_mac.inst_llr_start[inst] < first) first = u_mac.inst_llr_start[inst];
+      if (u_mac.inst_llr_end[inst] > last) last = u_mac.inst_llr_end[inst];
+      llrs += count;
+      timed++;
     end
-    if (total_cycles == 0) begin
-      if (measure) note_error("intake rate not measured: no LLR packet was timed");
+    if (!intake) return;
+    if (timed == 0) begin
+      $display("TARGET intake %s MISSED not measured: no intake job of the case was timed",
+               case_label);
       return;
     end
-    rate = real'(total_llrs) / real'(total_cycles);
-    $display("MEASURE intake %s: %0d LLRs in %0d streaming cycles, %.2f LLRs per clock, target 64",
-             case_label, total_llrs, total_cycles, rate);
-    if (measure)
-      $display(
-          "TARGET intake %s %s %.2f LLRs per clock, target 64",
-          case_label,
-          rate >= 64.0 ? "MET" : "MISSED",
-          rate
-      );
+    idle = 0;
+    foreach (source_idle[i]) if (source_idle[i] >= first && source_idle[i] <= last) idle++;
+    rate = real'(llrs) / real'(last - first + 1);
+    $display("MEASURE intake %s: %0d LLRs of %0d jobs in %0d cycles, %.2f LLRs per clock",
+             case_label, llrs, timed, last - first + 1, rate);
+    if (idle > 0) begin
+      $display("TARGET intake %s MISSED not measured as stated: the source idled %0d cycles",
+               case_label, idle);
+      return;
+    end
+    $display("TARGET intake %s %s %.2f LLRs per clock over %0d LLRs, target 64", case_label,
+             rate >= 64.0 ? "MET" : "MISSED", rate, llrs);
   endfunction
 
-  function automatic void report_iteration(int job, int inst);
-    logic [RES_W-1:0] trailer;
-    int blocks;
-    int iterations;
-    longint unsigned cycles;
-    real per_iteration;
-    real target;
-    if (!measure || !u_mac.circulants.exists(job)) return;
-    trailer = u_mac.rx_data[u_mac.inst_rx_first[inst]+u_mac.inst_rx_beats[inst]-1];
-    blocks = int'(trailer[39:32]);
-    iterations = int'(trailer[53:48]);
-    cycles = 64'(32'(u_mac.inst_decode_end[inst] - u_mac.inst_decode_start[inst]));
-    target = 1.1 * real'(u_mac.circulants[job]) + 16.0;
-    if (u_mac.iterations.exists(job)) begin
-      iterations = u_mac.iterations[job];
-      blocks = 1;
-    end else if (blocks != 1) begin
+  // Per-iteration figures of every code block the monitor closed
+  function automatic void report_iterations();
+    int point_worst[string];
+    real point_sum[string];
+    int point_count[string];
+    real point_target[string];
+    bit point_missed[string];
+    int last_inst;
+`ifdef SX_ITER_PROBE
+    last_inst = -1;
+    foreach (iter_cb_handle[k]) begin
+      int inst;
+      int job;
+      int worst;
+      real sum;
+      real target;
+      longint key;
+      inst = -1;
+
+      // Match the code block to its job: first blocks open the next push with the handle
+      if (iter_cb_r[k] == 0) begin
+        for (int i = last_inst + 1; i < u_mac.inst_job.size() && inst < 0; i++) begin
+          if (u_mac.inst_handle[i] == iter_cb_handle[k]) inst = i;
+        end
+      end else if (last_inst >= 0 && u_mac.inst_handle[last_inst] == iter_cb_handle[k]) begin
+        inst = last_inst;
+      end
+      if (inst < 0) begin
+        $display("MEASURE iteration: code block %0d of handle %0d matches no pushed job",
+                 iter_cb_r[k], iter_cb_handle[k]);
+        continue;
+      end
+      last_inst = inst;
+      job = u_mac.inst_job[inst];
+      key = longint'(job) * 1024 + iter_cb_r[k];
+      worst = 0;
+      sum = 0.0;
+      for (int i = 0; i < iter_cb_count[k]; i++) begin
+        int cycles;
+        cycles = iter_cycles[iter_cb_first[k]+i];
+        if (cycles > worst) worst = cycles;
+        sum += real'(cycles);
+      end
       $display(
-          "TARGET iteration %s/job%0d MISSED not evaluated: %0d code blocks and no iteration total in meta.txt",
-          case_label, job, blocks);
-      return;
-    end
-    if (iterations == 0 || cycles == 0) begin
+          "MEASURE overhead job %0d cb %0d: start-up %0d cycles, read-only pass %0d cycles, readout %0d cycles, %0d iteration starts abandoned",
+          job, iter_cb_r[k], iter_cb_startup[k], iter_cb_read_only[k], iter_cb_readout[k],
+          iter_cb_abandoned[k]);
+      if (!u_mac.cb_circulants.exists(key) || iter_cb_count[k] == 0) begin
+        $display("MEASURE iteration job %0d cb %0d: %0d iterations, no circulant count", job,
+                 iter_cb_r[k], iter_cb_count[k]);
+        continue;
+      end
+      target = 1.1 * real'(u_mac.cb_circulants[key]) + 16.0;
       $display(
-          "TARGET iteration %s/job%0d MISSED not evaluated: %0d iterations in %0d decode cycles",
-          case_label, job, iterations, cycles);
-      return;
+          "MEASURE iteration job %0d cb %0d: %0d iterations, worst %0d, mean %.1f cycles, %0d circulants, target %.1f",
+          job, iter_cb_r[k], iter_cb_count[k], worst, sum / real'(iter_cb_count[k]),
+          u_mac.cb_circulants[key], target);
+      if (!u_mac.points.exists(job)) continue;
+      if (!point_count.exists(u_mac.points[job])) begin
+        point_worst[u_mac.points[job]] = 0;
+        point_sum[u_mac.points[job]] = 0.0;
+        point_count[u_mac.points[job]] = 0;
+        point_target[u_mac.points[job]] = target;
+        point_missed[u_mac.points[job]] = 0;
+      end
+      if (worst > point_worst[u_mac.points[job]]) point_worst[u_mac.points[job]] = worst;
+      point_sum[u_mac.points[job]] += sum;
+      point_count[u_mac.points[job]] += iter_cb_count[k];
+      if (real'(worst) > target) point_missed[u_mac.points[job]] = 1;
+      if (target < point_target[u_mac.points[job]]) point_target[u_mac.points[job]] = target;
     end
-    per_iteration = real'(cycles) / real'(blocks * iterations);
-    $display(
-        "MEASURE iteration job %0d: %0d decode cycles over %0d iterations, %.1f cycles each, %0d circulants, target %.1f",
-        job, cycles, blocks * iterations, per_iteration, u_mac.circulants[job], target);
-    $display("TARGET iteration %s/job%0d %s %.1f cycles per iteration, target %.1f", case_label,
-             job, per_iteration <= target ? "MET" : "MISSED", per_iteration, target);
+    if (!measure) return;
+    foreach (u_mac.points[job]) begin
+      string name;
+      name = u_mac.points[job];
+      if (!point_count.exists(name)) begin
+        $display("TARGET iteration %s MISSED not measured: no iteration of job %0d was seen", name,
+                 job);
+        continue;
+      end
+      $display(
+          "TARGET iteration %s %s worst %0d mean %.1f cycles per iteration over %0d iterations, target %.1f",
+          name, point_missed[name] ? "MISSED" : "MET", point_worst[name],
+          point_sum[name] / real'(point_count[name]), point_count[name], point_target[name]);
+    end
+`else
+    if (!measure) return;
+    foreach (u_mac.points[job]) begin
+      $display(
+          "TARGET iteration %s MISSED not measured: the iteration probe of sx_layer_seq is absent from this build",
+          u_mac.points[job]);
+    end
+`endif
   endfunction
+
+  // Testbench faults for the negative runs (+break=NAME). Each breaks one
+  // protocol rule at a port, or hangs the memory, so that its check must fire.
+  string break_name;
+  bit broken;
+
+  initial begin
+    if (!$value$plusargs("break=%s", break_name)) break_name = "";
+    broken = 0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && !broken && queued_any) begin
+      case (break_name)
+        "llr_drop":
+        if (llr_if.tvalid && !llr_if.tready) begin
+          broken = 1;
+          force llr_if.tvalid = 1'b0;
+          @(posedge clk);
+          release llr_if.tvalid;
+        end
+        "res_drop":
+        if (u_dut.m_res_tvalid && !u_dut.m_res_tready) begin
+          broken = 1;
+          force u_dut.m_res_tvalid = 1'b0;
+          @(posedge clk);
+          release u_dut.m_res_tvalid;
+        end
+        "b_early":
+        if (u_mac.pushes > 0 && u_mem.aw_accepted == 0 && !sb_if.bvalid) begin
+          broken = 1;
+          force sb_if.bvalid = 1'b1;
+          @(posedge clk);
+          release sb_if.bvalid;
+        end
+        "apb_enable":
+        if (!apb_if.psel) begin
+          broken = 1;
+          force apb_if.penable = 1'b1;
+          @(posedge clk);
+          release apb_if.penable;
+        end
+        "b_never": begin
+          broken = 1;
+          force sb_if.bvalid = 1'b0;
+        end
+        default: ;
+      endcase
+    end
+  end
 
   // Main sequence
   initial begin
@@ -348,12 +471,13 @@ module sx_tb_top;
     backpressure = plusarg_int("backpressure", 0);
     latency = plusarg_int("latency", 200);
     measure = plusarg_int("measure", 0) != 0;
+    intake = plusarg_int("intake", 0) != 0;
     reset_test = plusarg_int("reset_test", 0) != 0;
     timeout = longint'(plusarg_int("timeout", 2000000));
     rng = rng_seed(seed, 99);
     $display(
-        "sx_tb_top: case %s, seed %0d, backpressure %0d%%, read latency %0d, measure %0d, reset test %0d",
-        case_dir, seed, backpressure, latency, measure, reset_test);
+        "sx_tb_top: case %s, seed %0d, backpressure %0d%%, read latency %0d, measure %0d, intake %0d, reset test %0d",
+        case_dir, seed, backpressure, latency, measure, intake, reset_test);
     if (case_dir == "") begin
       $display("FAIL unnamed no +case=DIR given");
       $finish;
@@ -377,6 +501,14 @@ module sx_tb_top;
       u_mac.u_res.set_stall(0);
       u_mem.configure(latency, 0, plusarg_int("write_latency", 16), 0, 0);
       u_mem.set_stalls(backpressure, backpressure, 0, 0, 0);
+    end
+
+    // Intake runs stream back to back and stall the write data channel alone
+    if (intake) begin
+      u_mac.u_llr.set_gap(0);
+      u_mac.u_res.set_stall(0);
+      u_mem.configure(latency, 0, plusarg_int("write_latency", 16), 0, 0);
+      u_mem.set_stalls(0, backpressure, 0, 0, 0);
     end
 
     // Passes of the reset test: register limits, a run cut by reset, a full run
@@ -409,7 +541,11 @@ module sx_tb_top;
     if (u_mem.unwritten_beats > 0 && !write_faults)
       note_error($sformatf(
                  "%0d soft-buffer beats read that were never written", u_mem.unwritten_beats));
-    report_measurements();
+    iter_flush = 1;
+    repeat (2) @(posedge clk);
+    iter_flush = 0;
+    report_intake();
+    report_iterations();
     repeat (4) @(posedge clk);
     if (error_count > 0) finish_fail(first_error);
     ended = 1;

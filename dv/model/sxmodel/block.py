@@ -93,7 +93,7 @@ class JobResult:
     read_only_passes: int = 0
     tb_ok: bool = False
     payload: np.ndarray = None
-    active_rows: np.ndarray = None
+    active_rows: list = field(default_factory=list)
     read_half: int = None
     write_half: int = None
     read_error_bursts: list = field(default_factory=list)
@@ -113,13 +113,17 @@ class JobResult:
     def failed(self):
         return sum(not ok for ok in self.cb_ok)
 
+    def cb_circulants(self, r):
+        """Non-null circulants of code block r's active rows, one iteration's work."""
+        table = tables.base_graph(self.params.bg, self.params.ils)
+        return int((table[self.active_rows[r]] >= 0).sum())
+
     @property
     def circulants(self):
-        """Non-null circulants of the active rows, one iteration's work."""
+        """Circulants of the code block with the most active rows."""
         if not self.decoded:
             return 0
-        table = tables.base_graph(self.params.bg, self.params.ils)
-        return int((table[self.active_rows] >= 0).sum())
+        return max(self.cb_circulants(r) for r in range(self.params.c))
 
     @property
     def max_iterations(self):
@@ -288,13 +292,14 @@ class Block:
         if stored is not None and (stored.ncb, stored.k_prime) != (params.ncb, params.k_prime):
             result.unspecified = "reads a half written with another Ncb or K'"
 
-        # Coverage of this transmission over all its code blocks
-        coverage = np.zeros(tables.CODEWORD_COLUMNS[params.bg], dtype=bool)
-        for count in set(params.e):
-            coverage |= raterec.covered_columns(params, count, len(coverage))
-        if stored is not None:
-            coverage |= stored.coverage
-        result.active_rows = active_rows(coverage, params.bg)
+        # The half records the longest transmission (the last code block's E),
+        # while each code block's active rows follow its own transmission
+        columns = tables.CODEWORD_COLUMNS[params.bg]
+        stored_coverage = stored.coverage if stored is not None else np.zeros(columns, dtype=bool)
+        coverage = stored_coverage | raterec.covered_columns(params, params.e[-1], columns)
+        for count in params.e:
+            own = stored_coverage | raterec.covered_columns(params, count, columns)
+            result.active_rows.append(active_rows(own, params.bg))
         read_span = harq.span(stored.coverage, params) if stored is not None else []
         write_span = harq.span(coverage, params)
 
@@ -331,7 +336,7 @@ class Block:
                 posterior,
                 params.bg,
                 params.zc,
-                result.active_rows,
+                result.active_rows[r],
                 params.max_iter,
                 params.offset,
                 check_bits,
