@@ -71,10 +71,9 @@ a write fault with any other setting.
 Readings of the specification
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These points are not settled by the interface specification. The model
-takes the reading given here. No case depends on the first two: faults are
-placed on both halves, and the generator refuses a job whose two E values
-cover different columns.
+These points are not settled by the interface specification, or were
+settled late. The model takes the reading given here. No case depends on the
+first: faults are placed on both halves.
 
 .. list-table::
    :header-rows: 1
@@ -83,10 +82,12 @@ cover different columns.
      - Reading in the model
    * - Which half does a slot with no committed half write?
      - Half 0.
-   * - Is coverage kept per code block or per transmission?
-     - Per transmission: the union over the job's code blocks, which is the
-       coverage of the largest E. Every code block of a job has the same
-       active rows and spans.
+   * - Which coverage does a job of unequal E use?
+     - The one the specification gives. The half records its stored
+       coverage plus the columns of the last code block's E, the largest, so
+       every code block writes the same bursts. The active rows of code block
+       r come from the stored coverage and code block r's own E, so the code
+       blocks of one job can decode with different rows.
    * - What do the trailer and status words of a rejected or cancelled job
        carry?
      - C, the failed count, the iteration count, CB_OK and TB_OK are zero.
@@ -351,9 +352,12 @@ testbench must retry a push refused because the queue is full.
      - For each job a line ``job N: ...`` with its settings, derived
        parameters, active rows and expected outcome in words, for the test
        log. Decoded jobs add ``job N circulants K`` (non-null circulants of
-       the active rows), ``job N iterations K`` (iterations summed over the
-       code blocks) and ``job N passes K`` (code blocks that ran the
-       read-only pass) for the iteration-time measurement.
+       the largest active-row set), ``job N iterations K`` (iterations
+       summed over the code blocks), ``job N passes K`` (code blocks that
+       ran the read-only pass) and ``job N cb R circulants K`` (non-null
+       circulants of code block R's active rows, one iteration's work). A
+       job that is a point of the iteration-time grid has ``job N point
+       NAME``, and a job timed for the intake rate has ``job N intake 1``.
 
 .. list-table::
    :header-rows: 1
@@ -382,6 +386,48 @@ testbench must retry a push refused because the queue is full.
        allowed iteration (noise-free with one iteration, and noisy), and new
        data with a write error followed by its rv2 retransmission on a slot
        that held an older block, which decodes from its own LLRs
+   * - ``coverage``
+     - On each base graph, jobs of C 2 or 3 at Zc 384 (and Zc 208 on BG2)
+       whose two E values reach different degree-one parity columns, so their
+       code blocks decode with different active rows, as new data and as rv1,
+       rv2 and rv3 transmissions that combine with them
+   * - ``limits``
+     - On each base graph, a noise-free block with an iteration limit of 1, a
+       noisy block that becomes a codeword in its last allowed iteration, and
+       the same block one iteration short, which fails
+   * - ``iteration``
+     - The iteration-time grid: both base graphs at Zc 384, 208 and 36 and
+       code rates 1/3, 1/2, 2/3 and 0.9 (24 points, one code block each, five
+       iterations on a channel below capacity), plus rv1, rv2 and rv3
+       retransmissions at rate 0.9 after rv0 on Zc 384 and 36, whose active
+       rows have gaps (12 points)
+   * - ``intake``
+     - Three BG2 jobs of four Zc 384 code blocks each with E = 2 Ncb'
+       (repetition), noise free, as new data (460,800 LLRs) and as rv2
+       retransmissions that combine with a stored half (the same count)
+   * - ``random``
+     - Four cases of 64 back-to-back jobs on fixed seeds (``random_jobs.py``),
+       described below
+   * - ``random_long``
+     - Three cases of 400 jobs with C up to 40, and the largest transport
+       block of each base graph (C 152) as new data and rv2, for
+       ``make test-top-long``
+
+The random suites draw every setting per job: base graph, A (so that C
+runs from 1 to 8 in ``random`` and to 40 and 152 in ``random_long``, CRC16
+and CRC24A), Qm of 1, 2, 4, 6 or 8, one to four layers, rv 0 to 3, new data
+or a retransmission of the transport block stored in one of 12 slots (same
+A, base graph and limited-buffer setting, any Qm, layers, rv and G), limited
+buffer on or off with Ncb in the filler range, just past it or anywhere
+below N, the iteration limit (1 to 8) and the channel. Every lifting size of
+38.212 Table 5.3.2-1 is used on both base graphs, shared out over the cases,
+except Zc 2 on BG2, which no transport block reaches (K' is at least 17 and
+6 x 2 is 12). Each case also holds the corners: Ncb cutting the filler range
+followed by an rv3 retransmission that wraps at the cut, rv3 new data with
+limited buffer that wraps at Ncb, the smallest A, A = 3824 (the largest
+CRC16 block) and the smallest CRC24A block. The base graph changes from job
+to job. The largest transport blocks run only in ``random_long``, because a
+C of 152 takes too long for the time budget of ``make test-top``.
 
 The channel of each job is noiseless or AWGN at a margin over the BPSK
 capacity limit of its code rate, chosen so that every graph suite has jobs

@@ -39,10 +39,15 @@ LDPC decoding.
      - ``dv/tb/sx_port_chk.sv``
      - Concurrent assertions on every port, bound to the top by
        ``dv/tb/sx_port_chk_bind.sv``
+   * - ``sx_iter_mon``
+     - ``dv/tb/sx_iter_mon.sv``
+     - Iteration monitor, bound to ``sx_layer_seq`` by
+       ``dv/tb/sx_iter_mon_bind.sv``. It times every iteration and the
+       overhead of every code block from the sequencer's iteration probe.
    * - ``sx_tb_pkg``
      - ``dv/tb/sx_tb_pkg.sv``
-     - Register offsets, field positions, the error log and the seeded
-       generators
+     - Register offsets, field positions, the error log, the seeded
+       generators and the monitor's records
 
 The MAC model contains the APB, source and sink models. The memory model sits
 beside it in ``sx_tb_top``. The models enter and leave reset one cycle ahead of
@@ -53,7 +58,7 @@ cycle out of reset.
 Running the tests
 -----------------
 
-Two make targets run the testbench.
+Three make targets run the testbench.
 
 .. list-table::
    :header-rows: 1
@@ -62,13 +67,23 @@ Two make targets run the testbench.
      - What it runs
      - Result file
    * - ``make test-bfm``
-     - The model self-tests (``sx_bfm_tb``) and ``sx_tb_top`` on a
-       behavioural stand-in of the top. It is part of ``make test``.
+     - The model self-tests (``sx_bfm_tb``). It is part of ``make test``.
      - ``$(BUILD)/results/test-bfm.txt``
    * - ``make test-top``
      - ``sx_tb_top`` on the RTL (``rtl/sx_ldpc_inline.f`` and every
-       ``rtl/*/*_chk.f``) over the suites of ``dv/tb/top_tests.txt``
+       ``rtl/*/*_chk.f``) over the runs of ``dv/tb/top_tests.txt``. It is
+       part of ``make test``.
      - ``$(BUILD)/results/test-top.txt``
+   * - ``make test-top-long``
+     - The same build over ``dv/tb/top_long_tests.txt``: the long random
+       suite with the largest transport blocks. It runs outside CI.
+     - ``$(BUILD)/results/test-top-long.txt``
+
+Both top-level targets build the testbench once (``make tb-top-build``). The
+build includes the iteration monitor only when ``rtl/seq/sx_layer_seq.sv``
+declares ``iteration_start``. Without the probe every point of the
+iteration-time grid prints a ``TARGET`` line marked ``MISSED`` with the
+reason, so the measurement fails instead of passing.
 
 ``make test-top`` calls ``dv/model/gen_cases.py --out DIR --suite NAME`` once
 for every suite named in ``dv/tb/top_tests.txt``, which writes one folder per
@@ -79,8 +94,8 @@ four runs at a time (``TB_JOBS``). Because the build takes every
 ``dv/tb/run_cases.py`` turns every run into one ``PASS`` or ``FAIL`` line. A run
 that prints no closing line, exits with an error after ``PASS``, or passes its
 wall-clock limit (900 s) fails. Every ``TARGET`` line of a measurement run
-becomes a further ``PASS`` or ``FAIL`` line named ``target-intake/...`` or
-``target-iteration/...``.
+becomes a further ``PASS`` or ``FAIL`` line named ``target-intake/LABEL``
+or ``target-iteration/POINT``.
 
 To run one case by hand, build with ``make test-top`` and call the binary:
 
@@ -120,7 +135,13 @@ To run one case by hand, build with ``make test-top`` and call the binary:
      - Percent chance of switching to another ready burst between R beats
    * - ``+measure=1``
      - off
-     - Measurement run (see below)
+     - Iteration-time run (see below)
+   * - ``+intake=1``
+     - off
+     - Intake-rate run (see below)
+   * - ``+break=NAME``
+     - none
+     - Negative run with a testbench fault (see below)
    * - ``+reset_test=1``
      - off
      - Reset test passes (see below)
@@ -285,41 +306,112 @@ carry nothing, because no request can be outstanding.
 Measurements
 ------------
 
-With ``+measure=1`` the MAC pushes a job only after the previous result
-arrived, the source offers a beat every cycle, the sink is always ready, the
-read latency is exactly ``+latency`` cycles, and only AW and W stall, each with
-``+backpressure`` percent. ``dv/tb/top_tests.txt`` runs the bg1 and bg2 suites
-this way at 200 cycles and 20 %.
+Both targets of the requirements are measured at the top, the way the
+requirements state them, and every measured point prints a ``TARGET`` line.
+
+Iteration time
+~~~~~~~~~~~~~~
+
+The ``iteration`` suite runs with ``+measure=1``. The MAC pushes a job only
+after the previous result arrived, the source offers a beat every cycle, the
+sink is always ready, the read latency is exactly 200 cycles, and only AW and
+W stall (20 %). The iteration monitor watches the probe of ``sx_layer_seq``
+and times every iteration of every code block.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
      - How it is taken
-     - Target
-   * - Intake rate
-     - G divided by the cycles from the first to the last accepted beat of
-       the job's packet, summed over the case
-     - 64 LLRs per clock
    * - Iteration time
-     - DECODE_CYCLES read just before the push and just after the result,
-       divided by the iteration count. The count is the trailer's highest
-       iteration count when C is 1, or the ``job J iterations N`` total from
-       ``meta.txt``. A job with C above 1 and no total fails the target line.
-     - 1.1 times the ``job J circulants N`` count plus 16
+     - Cycles from one ``iteration_start`` to the next ``iteration_start`` of
+       the same code block, or to that iteration's ``iteration_decision`` for
+       the last one. A start with no decision of its own (a speculative start
+       after a zero syndrome) is counted as abandoned and not timed.
+   * - Start-up
+     - Cycles from the bank hand-over (``loaded_valid`` and ``loaded_ready``)
+       to the first ``iteration_start``
+   * - Read-only pass
+     - Cycles from the read-only ``iteration_start`` to the decision after it
+   * - Readout
+     - Cycles from each check request (``check.req_valid``) to its response,
+       summed over the code block
 
-DECODE_CYCLES counts every busy cycle of the decoder, so the figure includes
-the overhead of each code block. It can only overstate the iteration time.
+Every code block prints a ``MEASURE iteration`` line (iterations, worst and
+mean cycles, circulants and target) and a ``MEASURE overhead`` line with the
+three overheads. The target of a code block is 1.1 times the non-null
+circulants of its own active rows plus 16, with the count taken from the
+``job J cb R circulants N`` lines of ``meta.txt``. Each grid point prints one
+line, ``TARGET iteration POINT MET|MISSED worst W mean M ...``, which is met
+when no iteration of the point exceeds its target. Point names are
+``bgB_zcZ_rateR`` for the 24 grid points and ``bgB_zcZ_rvN`` for the
+retransmissions.
+
+Intake rate
+~~~~~~~~~~~
+
+The ``intake`` suite runs with ``+intake=1``, twice: with no backpressure and
+with 20 % of W cycles refused (``+backpressure`` then applies to the W channel
+alone). The MAC pushes jobs as fast as handles allow, so the packets follow
+each other with no gap, the source offers a beat in every cycle, the sink is
+always ready, and the read latency is exactly 200 cycles. The case is chosen
+so that the decode loop is not the bottleneck: BG2 Zc 384 code blocks with
+E = 2 Ncb' (38,400 LLRs, 600 cycles of intake) that are noise free and stop
+after one iteration. The figure is the LLR count of the timed jobs over the
+cycles from the first accepted beat of the first timed job to the last
+accepted beat of the last, and the target is 64 LLRs a clock. The run prints
+``TARGET intake LABEL`` and fails the target if the source idled at any
+cycle of that window. In the ``retransmission`` case only the three rv2 jobs
+are timed, which read and combine the halves that the three new-data jobs
+before them wrote.
+
+Other runs with ``+measure=1`` (the bg1 and bg2 suites) print the same
+``MEASURE`` lines for information and no ``TARGET`` line.
+
+Negative runs
+-------------
+
+Each check of the testbench is shown to fire against the real top. A
+negative run makes one fault in the testbench, and it passes only when the
+run fails with the message of the check that the fault must trip.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Fault
+     - Check that must fire
+   * - ``smoke/neg_llr_hold``
+     - ``s_llr_tvalid`` is forced low for one cycle while a beat waits for
+       ``tready``
+     - ``a_s_llr_hold``
+   * - ``smoke/neg_res_hold``
+     - The top's ``m_res_tvalid`` is forced low for one cycle while its beat
+       waits for ``tready``
+     - ``a_m_res_hold``
+   * - ``smoke/neg_b_early``
+     - ``m_sb_bvalid`` is forced high for one cycle before any write
+     - ``a_b_after_write``
+   * - ``smoke/neg_apb_enable``
+     - ``apb_penable`` is forced high for one cycle without ``apb_psel``
+     - ``a_apb_enable_select``
+   * - ``smoke/neg_watchdog``
+     - ``m_sb_bvalid`` is forced low for the whole run, so no write completes
+     - the cycle watchdog (60,000 cycles)
+   * - ``smoke/neg_tag``
+     - The MAC writes job 0's descriptor with another tag and expects the
+       case's tag
+     - the MAC model's tag comparison
+   * - ``smoke/neg_payload``
+     - The MAC streams job 0's LLRs with their signs inverted and expects
+       the case's results
+     - the MAC model's comparison of result beats
 
 Self-tests
 ----------
 
-``make test-bfm`` builds two simulations. ``sx_bfm_tb`` tests the models
-against each other with the port checker watching, and ``sx_tb_top`` is built
-on ``sx_inline_standin``, a behavioural model of the top's ports that writes
-each job's LLRs to its slot in the soft buffer, reads them back and returns
-their signs. ``dv/tb/standin_cases.py`` writes its cases, with expected results
-computed in Python.
+``make test-bfm`` builds ``sx_bfm_tb``, which tests the models against each
+other with the port checker watching.
 
 .. list-table::
    :header-rows: 1
@@ -344,20 +436,6 @@ computed in Python.
        early WLAST and a reused ARID
    * - ``port_chk_*``
      - 15 deliberate violations, one per property group, each caught by name
-   * - ``standin/random``, ``standin/abort``, ``standin/reset``,
-       ``standin/measure``
-     - The whole top-level flow, including an abort with cancellation and
-       resubmission, more jobs than handles, SLVERR on reads and writes, short
-       and long packets, a rejected job and the reset test passes
-   * - ``standin/neg_data``, ``standin/neg_commit``, ``standin/neg_valid``
-     - Deliberate stand-in faults (a flipped payload bit, no commit, a valid
-       withdrawn) that must fail by the right check
-
-``make test-bfm`` wrote 39 PASS lines and no FAIL line. It took 42 s to 56 s
-over six runs on an 8-core machine that was running other builds at a load
-average of 30 to 48, almost all of it in the two Verilator builds, which
-compile each simulation as one C++ file without optimization. Its time on an
-idle machine was not measured.
 
 Readings of the specification
 -----------------------------
@@ -398,8 +476,8 @@ Verilator 5.052 behaves as follows, and the testbench is written around it.
   is lost in an ``always`` block, so each model steps its state by assignment.
 - Two nonblocking assignments to one variable in the same time step from a
   process with timing controls keep the first. The models assign each output
-  once per clocked activation, and the stand-in and the self-test manager
-  change their outputs on the falling edge with blocking assignments.
+  once per clocked activation, and the self-test manager changes its
+  outputs on the falling edge with blocking assignments.
 - A variable's declaration initializer is not applied before an ``initial``
   block of the same module reads it, so every variable is set in an
   ``initial`` block.

@@ -698,7 +698,7 @@ def suite_iteration():
         case = Case(f"bg{bg}", SEED + 500 + bg)
         slot = 0
         for zc in (384, 208, 36):
-            a = tbs_for(bg, zc, 1, "some")
+            a = tbs_for(bg, zc, 1, "many" if bg == 2 and zc < 64 else "some")
             for label, rate in ITERATION_RATES.items():
                 index = case.add((zc, label), a, bg=bg, rate=rate, slot=slot, max_iter=5,
                                  channel="fail", note="iteration-time point")
