@@ -5,6 +5,7 @@ import argparse
 import concurrent.futures
 import pathlib
 import re
+import resource
 import shlex
 import subprocess
 import sys
@@ -50,6 +51,11 @@ def seed_of(plusargs):
     return "1"
 
 
+# A simulation stopped by an assertion would otherwise dump its whole image
+def no_core_dump():
+    resource.setrlimit(resource.RLIMIT_CORE, (0, 0))
+
+
 def run_one(sim, case, label, plusargs, logs, timeout):
     log = logs / (label.replace("/", "__") + ".log")
 
@@ -60,7 +66,8 @@ def run_one(sim, case, label, plusargs, logs, timeout):
                "+verilator+rand+reset+2", f"+verilator+seed+{seed_of(plusargs)}"]
     start = time.monotonic()
     try:
-        result = subprocess.run(command, capture_output=True, text=True, timeout=timeout)
+        result = subprocess.run(command, capture_output=True, text=True, timeout=timeout,
+                                preexec_fn=no_core_dump)
         output = result.stdout + result.stderr
         code = result.returncode
     except subprocess.TimeoutExpired as error:

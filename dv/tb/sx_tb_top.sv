@@ -137,7 +137,7 @@ module sx_tb_top;
 
   // Stop on the first error or at the watchdog limit
   always @(posedge clk) begin
-    if (!ended && error_count > 0) finish_fail(first_error);
+    if (!ended && error_count > 0 && !measure && !intake) finish_fail(first_error);
     if (!ended && cycle >= timeout)
       finish_fail($sformatf(
                   "watchdog: no completion after %0d cycles (%0d of %0d jobs released)",
@@ -415,6 +415,9 @@ module sx_tb_top;
   // protocol rule at a port, or hangs the memory, so that its check must fire.
   string break_name;
   bit broken;
+  logic apb_psel_last;
+
+  always @(posedge clk) apb_psel_last <= apb_if.psel;
 
   initial begin
     if (!$value$plusargs("break=%s", break_name)) break_name = "";
@@ -438,15 +441,15 @@ module sx_tb_top;
           @(posedge clk);
           release u_dut.m_res_tvalid;
         end
-        "b_early":
-        if (u_mac.pushes > 0 && u_mem.aw_accepted == 0 && !sb_if.bvalid) begin
+        "aw_drop":
+        if (u_dut.m_sb_awvalid && !u_dut.m_sb_awready) begin
           broken = 1;
-          force sb_if.bvalid = 1'b1;
+          force u_dut.m_sb_awvalid = 1'b0;
           @(posedge clk);
-          release sb_if.bvalid;
+          release u_dut.m_sb_awvalid;
         end
         "apb_enable":
-        if (!apb_if.psel) begin
+        if (!apb_if.psel && !apb_psel_last) begin
           broken = 1;
           force apb_if.penable = 1'b1;
           @(posedge clk);
@@ -537,15 +540,17 @@ module sx_tb_top;
     end
     $display("[%0d] all %0d jobs released", cycle, u_mac.released);
     u_mac.memory_errors = u_mem.read_errors + u_mem.write_errors > 0;
-    u_mac.closing_checks();
-    if (u_mem.unwritten_beats > 0 && !write_faults)
-      note_error($sformatf(
-                 "%0d soft-buffer beats read that were never written", u_mem.unwritten_beats));
+
+    // Report the measurements first, so that a failing closing check keeps them
     iter_flush = 1;
     repeat (2) @(posedge clk);
     iter_flush = 0;
     report_intake();
     report_iterations();
+    u_mac.closing_checks();
+    if (u_mem.unwritten_beats > 0 && !write_faults)
+      note_error($sformatf(
+                 "%0d soft-buffer beats read that were never written", u_mem.unwritten_beats));
     repeat (4) @(posedge clk);
     if (error_count > 0) finish_fail(first_error);
     ended = 1;
