@@ -487,14 +487,9 @@ Verilator 5.052 behaves as follows, and the testbench is written around it.
 Open points
 -----------
 
-- ``make test-top`` has not passed a case: the top is not assembled yet, and
-  the target fails at the build. The 26 cases that ``dv/model/gen_cases.py``
-  writes for the five suites were loaded into the stand-in build. All parsed
-  without error, the first job's header beat matched in every case, and every
-  case failed on the payload, as it must against a model that does not decode.
-- No run forces a lane fault, so the abort path of the MAC model runs only
-  against the stand-in. A forced fault needs a path into the RTL, which the
-  testbench does not yet know.
-- The iteration-time figure depends on ``meta.txt`` giving the circulant
-  count, and on C being 1 or an iteration total being given.
+- ``make test-top`` does not force a lane fault, so the abort, cancel and
+  resubmission path of the MAC model is not run by it. It ran against the
+  behavioural stand-in of the top, which has been removed.
+- The iteration monitor matches code blocks to jobs by handle in push order.
+  That holds in the measurement runs, which neither abort nor resubmit.
 - No functional coverage is collected.

@@ -133,12 +133,13 @@ def main():
     logs.mkdir(parents=True, exist_ok=True)
     results = []
 
-    # Generate each suite once
-    suites = {}
+    # Generate each suite once, several at a time
+    tests = read_tests(args.tests)
+    names = list(dict.fromkeys(suite for suite, _, _, _ in tests))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        suites = dict(zip(names, pool.map(lambda name: generate(args.generator, root, name), names)))
     runs = []
-    for suite, run, which, plusargs in read_tests(args.tests):
-        if suite not in suites:
-            suites[suite] = generate(args.generator, root, suite)
+    for suite, run, which, plusargs in tests:
         cases, error = suites[suite]
         if cases is None:
             results.append(f"FAIL {suite}/{run} case generation failed: {error}")
