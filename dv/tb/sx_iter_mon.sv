@@ -30,11 +30,9 @@ module sx_iter_mon
   bit start_read_only[$];
   longint unsigned decision_cycle[$];
   int decision_index[$];
-  bit decision_after_read_only[$];
   longint unsigned check_since;
   bit checking;
   int readout;
-  bit saw_read_only;
   longint unsigned now;
 
   initial begin
@@ -42,52 +40,45 @@ module sx_iter_mon
     now = 0;
   end
 
-  // Close the code block and hand its figures to the testbench
+  // Close the code block and hand its figures to the testbench. Each start
+  // takes the first unclaimed decision of its own index at or after it, so a
+  // decision that lands after the next start still belongs to its iteration.
   function automatic void close_cb();
     int first;
     int count;
     int abandoned;
     int startup;
     int read_only;
+    int claimed[$];
     if (!active) return;
     first = iter_cycles.size();
     count = 0;
     abandoned = 0;
     startup = start_cycle.size() > 0 ? int'(start_cycle[0] - handover) : NONE;
     read_only = NONE;
+    foreach (decision_cycle[d]) claimed.push_back(0);
     foreach (start_cycle[i]) begin
-      longint unsigned finish;
-      bit found;
-      found = 0;
+      int decision;
+      decision = NONE;
+      foreach (decision_cycle[d]) begin
+        if (decision == NONE && !claimed[d] && decision_index[d] == start_index[i]
+            && decision_cycle[d] >= start_cycle[i])
+          decision = d;
+      end
+      if (decision == NONE) begin
+        abandoned++;
+        continue;
+      end
+      claimed[decision] = 1;
       if (start_read_only[i]) begin
-        foreach (decision_cycle[d]) begin
-          if (!found && decision_after_read_only[d] && decision_cycle[d] >= start_cycle[i]) begin
-            read_only = int'(decision_cycle[d] - start_cycle[i]);
-            found = 1;
-          end
-        end
+        read_only = int'(decision_cycle[decision] - start_cycle[i]);
         continue;
       end
 
       // Time an iteration up to the next start, or to its own decision
-      if (i + 1 < start_cycle.size()) begin
-        finish = start_cycle[i+1];
-        found  = 1;
-      end else begin
-        foreach (decision_cycle[d]) begin
-          if (!found && !decision_after_read_only[d] && decision_index[d] == start_index[i]
-              && decision_cycle[d] >= start_cycle[i]) begin
-            finish = decision_cycle[d];
-            found  = 1;
-          end
-        end
-      end
-      if (found && has_decision(start_index[i])) begin
-        iter_cycles.push_back(int'(finish - start_cycle[i]));
-        count++;
-      end else begin
-        abandoned++;
-      end
+      if (i + 1 < start_cycle.size()) iter_cycles.push_back(int'(start_cycle[i+1] - start_cycle[i]));
+      else iter_cycles.push_back(int'(decision_cycle[decision] - start_cycle[i]));
+      count++;
     end
     iter_cb_handle.push_back(handle);
     iter_cb_r.push_back(r);
@@ -100,13 +91,6 @@ module sx_iter_mon
     active = 0;
   endfunction
 
-  function automatic bit has_decision(int index);
-    foreach (decision_cycle[d]) begin
-      if (!decision_after_read_only[d] && decision_index[d] == index) return 1;
-    end
-    return 0;
-  endfunction
-
   function automatic void open_cb(decode_cb_t cb);
     active = 1;
     handle = int'(cb.tag.handle);
@@ -117,10 +101,8 @@ module sx_iter_mon
     start_read_only.delete();
     decision_cycle.delete();
     decision_index.delete();
-    decision_after_read_only.delete();
     checking = 0;
     readout = 0;
-    saw_read_only = 0;
   endfunction
 
   always @(posedge clk) begin
@@ -138,12 +120,10 @@ module sx_iter_mon
         start_cycle.push_back(now);
         start_index.push_back(int'(iteration_index));
         start_read_only.push_back(iteration_read_only);
-        if (iteration_read_only) saw_read_only = 1;
       end
       if (active && iteration_decision) begin
         decision_cycle.push_back(now);
         decision_index.push_back(int'(iteration_index));
-        decision_after_read_only.push_back(saw_read_only);
       end
 
       // Readout time, from each check request to its response
