@@ -397,7 +397,7 @@ run fails with the message of the check that the fault must trip.
      - ``a_apb_enable_select``
    * - ``smoke/neg_watchdog``
      - ``m_sb_bvalid`` is forced low for the whole run, so no write completes
-     - the cycle watchdog (60,000 cycles)
+     - the cycle watchdog (20,000 cycles)
    * - ``smoke/neg_tag``
      - The MAC writes job 0's descriptor with another tag and expects the
        case's tag

@@ -137,7 +137,10 @@ module sx_tb_top;
 
   // Stop on the first error or at the watchdog limit
   always @(posedge clk) begin
-    if (!ended && error_count > 0 && !measure && !intake) finish_fail(first_error);
+    if (!ended && error_count > 0) begin
+      if (measure || intake) report_once();
+      finish_fail(first_error);
+    end
     if (!ended && cycle >= timeout)
       finish_fail($sformatf(
                   "watchdog: no completion after %0d cycles (%0d of %0d jobs released)",
@@ -315,6 +318,21 @@ module sx_tb_top;
     $display("TARGET intake %s %s %.2f LLRs per clock over %0d LLRs, target 64", case_label,
              rate >= 64.0 ? "MET" : "MISSED", rate, llrs);
   endfunction
+
+  // Report the measurements once, also when a measurement run fails early
+  bit reported;
+
+  initial reported = 0;
+
+  task automatic report_once();
+    if (reported) return;
+    reported = 1;
+    iter_flush = 1;
+    repeat (2) @(posedge clk);
+    iter_flush = 0;
+    report_intake();
+    report_iterations();
+  endtask
 
   // Per-iteration figures of every code block the monitor closed
   function automatic void report_iterations();
@@ -542,11 +560,7 @@ module sx_tb_top;
     u_mac.memory_errors = u_mem.read_errors + u_mem.write_errors > 0;
 
     // Report the measurements first, so that a failing closing check keeps them
-    iter_flush = 1;
-    repeat (2) @(posedge clk);
-    iter_flush = 0;
-    report_intake();
-    report_iterations();
+    report_once();
     u_mac.closing_checks();
     if (u_mem.unwritten_beats > 0 && !write_faults)
       note_error($sformatf(
