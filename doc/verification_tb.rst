@@ -365,8 +365,119 @@ cycle of that window. In the ``retransmission`` case only the three rv2 jobs
 are timed, which read and combine the halves that the three new-data jobs
 before them wrote.
 
-Other runs with ``+measure=1`` (the bg1 and bg2 suites) print the same
-``MEASURE`` lines for information and no ``TARGET`` line.
+The bg1 and bg2 suites also run with ``+measure=1`` in ``make
+test-top-long``. They print the same ``MEASURE`` lines for information and no
+``TARGET`` line.
+
+Measured figures
+~~~~~~~~~~~~~~~~
+
+The figures below were taken with ``dv/tb/run_cases.py`` over the runs of
+``make test-top`` on one build of the testbench, at a machine load average of
+60 to 70.
+
+.. list-table:: Intake rate (``make test-top``, ``intake`` suite)
+   :header-rows: 1
+
+   * - Case
+     - W backpressure
+     - LLRs
+     - Cycles
+     - LLRs a clock
+   * - ``new_data``
+     - 0 %
+     - 453,144
+     - 7,161
+     - 63.28
+   * - ``new_data``
+     - 20 %
+     - 453,144
+     - 7,161
+     - 63.28
+   * - ``retransmission``
+     - 0 %
+     - 453,144
+     - 7,481
+     - 60.57
+   * - ``retransmission``
+     - 20 %
+     - 453,144
+     - 7,484
+     - 60.55
+
+Every intake point misses the target of 64. The 20 % backpressure changes
+nothing in these cases, because each code block writes 300 beats in the 600
+cycles of its intake.
+
+.. list-table:: Iteration time (``make test-top``, ``iteration`` suite), worst cycles per iteration against the target
+   :header-rows: 1
+
+   * - Point
+     - BG1 Zc 384
+     - BG1 Zc 208
+     - BG1 Zc 36
+     - BG2 Zc 384
+     - BG2 Zc 208
+     - BG2 Zc 36
+   * - rate 1/3
+     - 339 / 359.2
+     - 339 / 359.2
+     - 339 / 359.2
+     - 140 / 144.7
+     - 140 / 144.7
+     - 119 / 126.0
+   * - rate 1/2
+     - 227 / 247.0
+     - 227 / 247.0
+     - 227 / 247.0
+     - 90 / 100.7
+     - 90 / 100.7
+     - 79 / 89.7
+   * - rate 2/3
+     - 158 / 174.4
+     - 158 / 174.4
+     - 158 / 174.4
+     - 59 / 73.2
+     - 59 / 73.2
+     - 53 / 66.6
+   * - rate 0.9
+     - 83 / 102.9
+     - 83 / 102.9
+     - 83 / 102.9
+     - 41 / 55.6
+     - 41 / 55.6
+     - 41 / 55.6
+   * - rv1
+     - 217 / 236.0
+     - 
+     - 217 / 236.0
+     - 109 / 116.1
+     - 
+     - 92 / 100.7
+   * - rv2
+     - 237 / 247.0
+     - 
+     - 237 / 247.0
+     - 105 / 102.9
+     - 
+     - 98 / 90.8
+   * - rv3
+     - 149 / 153.5
+     - 
+     - 149 / 153.5
+     - 98 / 85.3
+     - 
+     - 98 / 85.3
+
+These figures were taken with an earlier version of the iteration monitor,
+which gave each decision to the pass that had started last. The decision of
+the fifth and last iteration arrives after the read-only pass has started, so
+that version timed only the first four of the five iterations of each code
+block and reported the last iteration's decision as the end of the read-only
+pass. The committed monitor pairs each start with the first decision of its
+own index. It has been built and run against a stub of the probe, and not yet
+against the design, so the table still has to be taken again. Four BG2
+retransmission points with gaps in their active rows miss the target.
 
 Negative runs
 -------------

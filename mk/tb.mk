@@ -63,13 +63,14 @@ tb-top-build:
 		rm -f $(TB_TOP_SIM); \
 	fi
 
-# Run a test list on the built testbench: $(call tb_run,LIST,NAME)
+# Run a test list on the built testbench: $(call tb_run,LIST,NAME,WALL_SECONDS)
 define tb_run
 	@mkdir -p $(RESULTS)
 	@if [ -x $(TB_TOP_SIM) ]; then \
 		$(PYTHON) dv/tb/run_cases.py --sim $(TB_TOP_SIM) --tests $(1) \
 			--cases $(TB_BUILD)/$(2)/cases --generator "$(TB_GENERATOR)" \
-			--logs $(TB_BUILD)/$(2)/logs --results $(RESULTS)/$(2).txt --jobs $(TB_JOBS); \
+			--logs $(TB_BUILD)/$(2)/logs --results $(RESULTS)/$(2).txt --jobs $(TB_JOBS) \
+			--timeout $(3); \
 	else \
 		echo "FAIL top_build see $(TB_BUILD)/top/build.log" > $(RESULTS)/$(2).txt; \
 		exit 1; \
@@ -77,7 +78,7 @@ define tb_run
 endef
 
 test-top: tb-top-build
-	$(call tb_run,dv/tb/top_tests.txt,test-top)
+	$(call tb_run,dv/tb/top_tests.txt,test-top,900)
 
 # Long random runs and the largest transport blocks, outside CI
 test-top-long: tb-top-build
@@ -89,4 +90,4 @@ test-top-long: tb-top-build
 
 .PHONY: test-top-long-run
 test-top-long-run:
-	$(call tb_run,dv/tb/top_long_tests.txt,test-top-long)
+	$(call tb_run,dv/tb/top_long_tests.txt,test-top-long,14400)
