@@ -79,6 +79,14 @@ Three make targets run the testbench.
        suite with the largest transport blocks. It runs outside CI.
      - ``$(BUILD)/results/test-top-long.txt``
 
+The bg1 and bg2 suites run a second time one job at a time (``+measure=1``)
+in ``make test-top-long`` only, to keep ``make test-top`` near its budget of
+ten minutes. ``make test-top`` has not been timed as a whole on an idle
+machine. At a load average of 60 to 70 with two runs at a time, the random
+cases took 89 to 270 s each, the iteration cases 106 and 137 s, the intake
+cases 28 to 44 s, and two bg1 random cases passed the 900 s wall-clock limit,
+so the budget is not shown to hold.
+
 Both top-level targets build the testbench once (``make tb-top-build``). The
 build includes the iteration monitor only when ``rtl/seq/sx_layer_seq.sv``
 declares ``iteration_start``. Without the probe every point of the
