@@ -14,6 +14,7 @@ import signal
 import subprocess
 import sys
 import time
+import threading
 from concurrent.futures import ThreadPoolExecutor
 
 ROOT = pathlib.Path(__file__).resolve().parents[1]
@@ -35,9 +36,12 @@ CONTROL_COUNT = 15
 DATAPATH_COUNT = 15
 SEED_TEXT = "sussex-ldpc mutant draw"
 COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old_text", "new_text",
-           "test_target"]
+           "test_target", "context", "waiver"]
 TABLE_NOTE = ("# Deliberate test bugs. Each row is applied to a copy of the repository by "
               "scripts/mutants.py run and never to the product RTL.")
+REMOVED_NOTE = "# Rows that left the table, with their reason:"
+REMOVED_PREFIX = "# - "
+WAIVERS_MAX = 2
 COPY_DIRS = ["rtl", "dv", "mk", "scripts"]
 COPY_FILES = ["Makefile"]
 
@@ -183,6 +187,8 @@ def candidates():
                     "old_text": line.strip(),
                     "new_text": new_line.strip(),
                     "test_target": target,
+                    "context": previous_line(lines, index),
+                    "waiver": "",
                 }
                 found.setdefault((unit, row["class"]), []).append(row)
     return found
@@ -208,30 +214,40 @@ def shuffle(items, source):
 
 
 def read_table(path):
+    """Rows of the table and the lines that record removed rows."""
     if not path.exists():
-        return []
-    text = "".join(l for l in path.read_text().splitlines(keepends=True)
-                   if not l.startswith("#"))
-    return list(csv.DictReader(io.StringIO(text)))
+        return [], []
+    lines = path.read_text().splitlines(keepends=True)
+    removed = [l[len(REMOVED_PREFIX):].strip() for l in lines if l.startswith(REMOVED_PREFIX)]
+    text = "".join(l for l in lines if not l.startswith("#"))
+    rows = list(csv.DictReader(io.StringIO(text)))
+    for row in rows:
+        row["waiver"] = row.get("waiver") or ""
+        row["context"] = row.get("context") or ""
+    return rows, removed
 
 
-def write_table(path, rows):
+def write_table(path, rows, removed):
     buffer = io.StringIO()
     writer = csv.DictWriter(buffer, fieldnames=COLUMNS, lineterminator="\n")
     writer.writeheader()
     for row in rows:
-        writer.writerow({k: row[k] for k in COLUMNS})
+        writer.writerow({k: row.get(k, "") for k in COLUMNS})
+    notes = [TABLE_NOTE]
+    if removed:
+        notes += [REMOVED_NOTE] + [REMOVED_PREFIX + r for r in removed]
     path.parent.mkdir(parents=True, exist_ok=True)
-    path.write_text(TABLE_NOTE + "\n" + buffer.getvalue())
+    path.write_text("\n".join(notes) + "\n" + buffer.getvalue())
 
 
 def draw(args):
     table = pathlib.Path(args.table)
     build = pathlib.Path(args.build)
     build.mkdir(parents=True, exist_ok=True)
-    rows = read_table(table)
-    log(f"{len(rows)} rows already in {table}")
+    rows, removed = read_table(table)
+    log(f"{len(rows)} rows already in {table}, {len(removed)} removed earlier")
     taken = {(r["file"], r["line"]) for r in rows}
+    taken |= {(r["file"], str(locate(r)[0])) for r in rows if locate(r)[0]}
     wanted = {
         "control": CONTROL_COUNT - sum(r["class"] == "control" for r in rows),
         "datapath": DATAPATH_COUNT - sum(r["class"] == "datapath" for r in rows),
@@ -248,7 +264,8 @@ def draw(args):
         log(f"{unit:8s} {kind:8s} {len(items)} candidate lines")
 
     unit_order = shuffle([u for u, _, _ in UNITS], source)
-    next_id = max([int(r["id"]) for r in rows], default=0) + 1
+    old_ids = [int(r["id"]) for r in rows] + [int(r.split()[0]) for r in removed]
+    next_id = max(old_ids, default=0) + 1
     added = []
     for kind in ("control", "datapath"):
         queues = {}
@@ -271,7 +288,7 @@ def draw(args):
         if need > 0:
             log(f"only {wanted[kind] - need} {kind} lines were available, {need} short")
 
-    write_table(table, rows + added)
+    write_table(table, rows + added, removed)
     for row in added:
         log(f"added {row['id']} {row['unit']} {row['class']} {row['file']}:{row['line']} "
             f"{row['operator']}")
@@ -279,7 +296,39 @@ def draw(args):
     return 0
 
 
-def prepare_copy(row, folder):
+def previous_line(lines, index):
+    """The nearest non-blank line above lines[index], stripped."""
+    for line in reversed(lines[:index]):
+        if line.strip():
+            return line.strip()
+    return ""
+
+
+def locate(row):
+    """Line number of the row's old text in its file, found wherever it now is.
+
+    Returns (number, None), or (None, reason) when the text is gone or is on
+    more than one line, so that the runner never guesses.
+    """
+    path = ROOT / row["file"]
+    if not path.exists():
+        return None, f"line gone: {row['file']} no longer exists"
+    lines = path.read_text().splitlines()
+    hits = [i for i, line in enumerate(lines) if line.strip() == row["old_text"]]
+    if not hits:
+        return None, f"line gone: the old text is no longer in {row['file']}"
+
+    # Tell repeated lines apart by the code line above them
+    if len(hits) > 1 and row.get("context"):
+        hits = [i for i in hits if previous_line(lines, i) == row["context"]] or hits
+    if len(hits) > 1:
+        lines = ", ".join(str(i + 1) for i in hits)
+        return None, f"ambiguous: the old text is on lines {lines} of {row['file']}"
+    return hits[0] + 1, None
+
+
+def prepare_copy(folder, row=None, number=None):
+    """Copy the sources into folder and, for a row, change its one line."""
     if folder.exists():
         shutil.rmtree(folder)
     folder.mkdir(parents=True)
@@ -288,87 +337,102 @@ def prepare_copy(row, folder):
                         ignore=shutil.ignore_patterns("__pycache__"))
     for name in COPY_FILES:
         shutil.copy2(ROOT / name, folder / name)
+    if row is None:
+        return
     target = folder / row["file"]
     lines = target.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old_text"]:
-        return False
-    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
-    ending = "\n" if lines[index].endswith("\n") else ""
-    lines[index] = indent + row["new_text"] + ending
+    line = lines[number - 1]
+    if line.strip() != row["old_text"]:
+        raise RuntimeError(f"row {row['id']}: the copy differs from the source tree")
+    indent = line[:len(line) - len(line.lstrip())]
+    ending = "\n" if line.endswith("\n") else ""
+    lines[number - 1] = indent + row["new_text"] + ending
     target.write_text("".join(lines))
-    return True
 
 
 SETUP_FAILURE = re.compile(r"^FAIL (\w*build|\w*_vectors|seq_cases|seq_loop_cases|"
                            r"case_generation|\w*_package_stale)$")
 
 
-def known_issues(folder):
-    path = folder / "dv" / "known_issues.txt"
+def known_issues():
+    path = ROOT / "dv" / "known_issues.txt"
     if not path.exists():
         return set()
     return {l.split()[0] for l in path.read_text().splitlines()
             if l.strip() and not l.startswith("#")}
 
 
-def judge(row, folder, status, timed_out):
-    """Return (result, reason) for one finished run."""
-    if timed_out:
-        return "no-result", "wall-clock time-out"
-    results = folder / "build" / "results" / f"{row['test_target']}.txt"
+def run_target(folder, target, timeout, cores):
+    """Run one make target in a copy; return (exit status or None on time-out, result lines)."""
+    env = {k: v for k, v in os.environ.items()
+           if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
+    command = ["make", "--no-print-directory", target, f"BUILD={folder / 'build'}"]
+    if cores and shutil.which("taskset"):
+        command = ["taskset", "-c", cores] + command
+    with open(folder / "run.log", "w") as output:
+        process = subprocess.Popen(command, cwd=folder, stdout=output, stderr=subprocess.STDOUT,
+                                   env=env, start_new_session=True)
+        try:
+            status = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            status = None
+    results = folder / "build" / "results" / f"{target}.txt"
     lines = results.read_text().splitlines() if results.exists() else []
-    for line in lines:
-        if SETUP_FAILURE.match(line.strip()):
-            return "no-result", f"build or setup error ({line.strip()})"
-    known = known_issues(folder)
-    failing = [l.split()[1] for l in lines
-               if l.startswith("FAIL ") and len(l.split()) > 1
-               and f"{row['test_target']}/{l.split()[1]}" not in known]
-    if status == 0:
-        if failing:
-            return "no-result", f"target passed but lists failures: {' '.join(failing[:4])}"
+    return status, [l.strip() for l in lines if l.strip()]
+
+
+def failing_cases(lines):
+    return {l.split()[1] for l in lines if l.startswith("FAIL ") and len(l.split()) > 1}
+
+
+def judge_baseline(target, status, lines, known):
+    """A baseline passes when it ran and fails nothing outside the known issues."""
+    if status is None:
+        return "fail", "wall-clock time-out"
+    setup = [l for l in lines if SETUP_FAILURE.match(l)]
+    if setup:
+        return "fail", f"build or setup error ({setup[0]})"
+    if not lines:
+        return "fail", f"make exited {status} with no result file"
+    unknown = sorted(c for c in failing_cases(lines) if f"{target}/{c}" not in known)
+    if unknown:
+        return "fail", f"failing: {' '.join(unknown[:4])}"
+    passed = sum(l.startswith("PASS ") for l in lines)
+    return "pass", f"{passed} cases pass, {len(failing_cases(lines))} listed known issues fail"
+
+
+def judge(status, lines, baseline_failing):
+    """Killed only by a case that fails here and passes on the unchanged copy."""
+    if status is None:
+        return "no-result", "wall-clock time-out"
+    setup = [l for l in lines if SETUP_FAILURE.match(l)]
+    if setup:
+        return "no-result", f"build or setup error ({setup[0]})"
+    new = sorted(failing_cases(lines) - baseline_failing)
+    if new:
+        return "killed", f"failing: {' '.join(new[:4])}"
+    if status == 0 and lines:
         return "survived", "test passed"
-    if failing:
-        return "killed", f"failing: {' '.join(failing[:4])}"
-    return "no-result", f"make exited {status} with no failing case recorded"
+    if not lines:
+        return "no-result", f"make exited {status} with no result file"
+    return "no-result", f"make exited {status} with no new failing case"
 
 
-def run_one(row, build, timeout):
-    folder = build / row["id"]
-    started = time.time()
-    log(f"{row['id']} start {row['test_target']} {row['file']}:{row['line']} {row['operator']}")
-    if not prepare_copy(row, folder):
-        record = {"id": row["id"], "result": "not-applied",
-                  "reason": "old text is no longer on that line", "seconds": 0}
-    else:
-        env = {k: v for k, v in os.environ.items()
-               if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
-        command = ["make", "--no-print-directory", row["test_target"],
-                   f"BUILD={folder / 'build'}"]
-        with open(folder / "run.log", "w") as output:
-            process = subprocess.Popen(command, cwd=folder, stdout=output,
-                                       stderr=subprocess.STDOUT, env=env,
-                                       start_new_session=True)
-            timed_out = False
-            try:
-                status = process.wait(timeout=timeout)
-            except subprocess.TimeoutExpired:
-                timed_out = True
-                os.killpg(process.pid, signal.SIGKILL)
-                status = process.wait()
-        result, reason = judge(row, folder, status, timed_out)
-        record = {"id": row["id"], "result": result, "reason": reason,
-                  "seconds": round(time.time() - started)}
-    (folder / "result.json").write_text(json.dumps(record) + "\n")
-    log(f"{row['id']} {record['result']} after {record['seconds']} s ({record['reason']})")
-    return record
+def core_slices(jobs):
+    """Give each job its own share of the cores, so that Verilator builds do not oversubscribe."""
+    count = os.cpu_count() or 1
+    width = max(1, count // max(1, jobs))
+    return [f"{k * width}-{k * width + width - 1}" if width > 1 else f"{k * width}"
+            for k in range(min(jobs, count))]
 
 
 def run(args):
+    began = time.time()
     table = pathlib.Path(args.table)
     build = pathlib.Path(args.build).resolve()
-    rows = read_table(table)
+    rows, removed = read_table(table)
     if not rows:
         log(f"no rows in {table}; run the draw first")
         return 1
@@ -381,49 +445,175 @@ def run(args):
         if missing:
             log(f"ids not in the table: {' '.join(sorted(missing))}")
             return 1
-    log(f"running {len(chosen)} of {len(rows)} mutants, {args.jobs} at a time, "
+    waived = [r for r in rows if r["waiver"].strip()]
+    if len(waived) > WAIVERS_MAX:
+        log(f"{len(waived)} rows are waived, at most {WAIVERS_MAX} are allowed")
+        return 1
+
+    # Find every row's line before anything runs
+    located = {}
+    for row in chosen:
+        number, problem = locate(row)
+        located[row["id"]] = (number, problem)
+        if problem:
+            log(f"{row['id']} {problem.upper() if problem.startswith('ambiguous') else problem}")
+        elif str(number) != row["line"]:
+            log(f"{row['id']} old text found on line {number} of {row['file']} "
+                f"(drawn on line {row['line']})")
+
+    targets = sorted({r["test_target"] for r in chosen})
+    slices = core_slices(args.jobs)
+    log(f"baseline: {len(targets)} targets on an unchanged copy, then {len(chosen)} of "
+        f"{len(rows)} rows, {args.jobs} at a time on cores {' '.join(slices)}, "
         f"{args.timeout} s wall-clock limit each")
     build.mkdir(parents=True, exist_ok=True)
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        list(pool.map(lambda r: run_one(r, build, args.timeout), chosen))
+    known = known_issues()
+    free = list(slices)
+    lock = threading.Lock()
 
-    # Report every row, using the last recorded run of those not run now
+    def claim():
+        with lock:
+            return free.pop()
+
+    def release(cores):
+        with lock:
+            free.append(cores)
+
+    def baseline_job(target):
+        cores = claim()
+        started = time.time()
+        try:
+            folder = build / "baseline" / target
+            prepare_copy(folder)
+            status, lines = run_target(folder, target, args.timeout, cores)
+        finally:
+            release(cores)
+        result, reason = judge_baseline(target, status, lines, known)
+        record = {"target": target, "result": result, "reason": reason,
+                  "failing": sorted(failing_cases(lines)), "seconds": round(time.time() - started)}
+        (folder / "result.json").write_text(json.dumps(record) + "\n")
+        log(f"baseline {target:13s} {result} after {record['seconds']} s ({reason})")
+        return record
+
+    def row_job(row):
+        number, problem = located[row["id"]]
+        folder = build / row["id"]
+        if problem:
+            record = {"id": row["id"], "result": problem.split(":")[0], "reason": problem,
+                      "seconds": 0, "status": None, "lines": []}
+        else:
+            cores = claim()
+            started = time.time()
+            try:
+                prepare_copy(folder, row, number)
+                status, lines = run_target(folder, row["test_target"], args.timeout, cores)
+            finally:
+                release(cores)
+            record = {"id": row["id"], "status": status, "lines": lines,
+                      "seconds": round(time.time() - started)}
+        log(f"{row['id']} finished after {record['seconds']} s")
+        return record
+
+    # Run the baseline first and the rows behind it on the same workers
+    with ThreadPoolExecutor(max_workers=len(slices)) as pool:
+        baseline_futures = [pool.submit(baseline_job, t) for t in targets]
+        row_futures = [(r, pool.submit(row_job, r)) for r in chosen]
+        baseline = {f.result()["target"]: f.result() for f in baseline_futures}
+        finished = [(r, f.result()) for r, f in row_futures]
+
+    # Judge every row against its own target's baseline
     report = []
     results = []
     counts = {}
-    for row in rows:
-        path = build / row["id"] / "result.json"
-        if path.exists():
-            record = json.loads(path.read_text())
-        else:
-            record = {"result": "not-run", "reason": "no run recorded", "seconds": 0}
+    for row, record in finished:
+        if "result" not in record:
+            base = baseline[row["test_target"]]
+            record["result"], record["reason"] = judge(record["status"], record["lines"],
+                                                       set(base["failing"]))
+            if record["result"] == "survived" and row["waiver"].strip():
+                record["result"], record["reason"] = "waived", row["waiver"].strip()
+        stored = {k: record[k] for k in ("id", "result", "reason", "seconds")}
+        (build / row["id"]).mkdir(parents=True, exist_ok=True)
+        (build / row["id"] / "result.json").write_text(json.dumps(stored) + "\n")
         counts[record["result"]] = counts.get(record["result"], 0) + 1
+        number = located[row["id"]][0]
+        where = f"{row['file']}:{number}" if number else row["file"]
         report.append(f"{row['id']} {row['unit']:8s} {row['class']:8s} {row['test_target']:13s} "
-                      f"{record['result']:11s} {row['file']}:{row['line']} {row['operator']} "
-                      f"({record['reason']}, {record['seconds']} s)")
-        status = "PASS" if record["result"] == "killed" else "FAIL"
+                      f"{record['result']:9s} {record['seconds']:>5} s  {where} {row['operator']} "
+                      f"({record['reason']})")
+        status = "PASS" if record["result"] in ("killed", "waived") else "FAIL"
         results.append(f"{status} mutant_{row['id']}")
+
+    baseline_ok = all(b["result"] == "pass" for b in baseline.values())
+    results = [f"{'PASS' if b['result'] == 'pass' else 'FAIL'} baseline_{t.replace('-', '_')}"
+               for t, b in sorted(baseline.items())] + results
     (build / "report.txt").write_text("\n".join(report) + "\n")
     pathlib.Path(args.results).parent.mkdir(parents=True, exist_ok=True)
     pathlib.Path(args.results).write_text("\n".join(results) + "\n")
+
+    print("mutants: baseline on an unchanged copy")
+    for target, b in sorted(baseline.items()):
+        print(f"  {target:13s} {b['result']:4s} {b['seconds']:>5} s  ({b['reason']})")
+    print("mutants: rows")
     for line in report:
-        print(line)
+        print(f"  {line}")
     summary = ", ".join(f"{counts[k]} {k}" for k in sorted(counts))
-    log(f"{len(rows)} mutants: {summary}")
-    return 0 if counts.get("killed", 0) == len(rows) else 1
+    log(f"{len(chosen)} rows: {summary}; {len(removed)} rows removed from the table earlier")
+    log(f"total time {round(time.time() - began)} s")
+
+    # Fail on a broken baseline, a survivor, or a row that could not be judged
+    problems = []
+    if not baseline_ok:
+        problems.append("the baseline fails, so no row can be judged")
+    for kind in ("survived", "no-result", "line gone", "ambiguous"):
+        ids = [r["id"] for r, rec in finished if rec["result"] == kind]
+        if ids:
+            problems.append(f"{kind}: {' '.join(ids)}")
+    for problem in problems:
+        log(f"FAIL {problem}")
+    gone = [r["id"] for r, rec in finished if rec["result"] == "line gone"]
+    if gone:
+        log("a row whose line is gone leaves the table: scripts/mutants.py retire --id ID "
+            "--reason TEXT")
+    return 1 if problems else 0
+
+
+def retire(args):
+    """Move a row out of the table with its reason, as the table's rules allow."""
+    table = pathlib.Path(args.table)
+    rows, removed = read_table(table)
+    keep = [r for r in rows if r["id"] != args.id]
+    if len(keep) == len(rows):
+        log(f"row {args.id} is not in the table")
+        return 1
+    if not args.reason.strip():
+        log("a removed row needs its reason")
+        return 1
+    row = next(r for r in rows if r["id"] == args.id)
+    removed.append(f"{row['id']} removed ({row['file']}:{row['line']} {row['operator']}): "
+                   f"{args.reason.strip()}")
+    write_table(table, keep, removed)
+    log(f"row {args.id} removed: {args.reason.strip()}")
+    return 0
 
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("command", choices=["draw", "run"])
+    parser.add_argument("command", choices=["draw", "run", "retire"])
     parser.add_argument("--table", default=str(ROOT / "dv/mutants/table.csv"))
     parser.add_argument("--build", default=str(ROOT / "build/mutants"))
     parser.add_argument("--results", default=str(ROOT / "build/results/test-mutants.txt"))
     parser.add_argument("--ids", default="all")
-    parser.add_argument("--jobs", type=int, default=3)
-    parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--id", help="row to retire")
+    parser.add_argument("--reason", default="", help="why the row leaves the table")
     args = parser.parse_args()
-    return draw(args) if args.command == "draw" else run(args)
+    if args.command == "draw":
+        return draw(args)
+    if args.command == "retire":
+        return retire(args)
+    return run(args)
 
 
 if __name__ == "__main__":
