@@ -223,16 +223,30 @@ def crc_package():
     return text
 
 
+# Edge-offset tables by width: a layer's offsets go to the narrowest table that holds its degree
+OFFSET_WIDTHS = (5, 4, 3, 2)
+
+
+def offset_width(degree):
+    return max(1, (degree - 1).bit_length())
+
+
 def layer_order_package(schedules, widths=None):
-    """Layer order ROM contents, identical read and write orders stored once."""
+    """Layer order ROM contents and their size in bits.
+
+    Identical read and write orders of a row are stored once. The read and
+    write offsets of a layer sit at the same address of four table pairs,
+    5, 4, 3 and 2 bits wide, and a row's offsets go to the narrowest table
+    that holds its degree. The tables follow each other in one address space.
+    """
     widths = widths or shared_constants()
     rows_max = widths["ROWS_MAX"]
     graphs = {bg: load_graph(bg) for bg in GRAPHS}
 
+    # Collect the distinct orders of every row
     order_base = [[0] * (rows_max + 1) for _ in GRAPHS]
-    layer_row, layer_edge_base = [], []
-    read_index, write_index = [], []
-    stored = {}
+    layer_row, layer_key = [], []
+    distinct = {}
     for g, bg in enumerate(GRAPHS):
         columns = graphs[bg]["column"]
         starts = graphs[bg]["row_start"]
@@ -243,17 +257,46 @@ def layer_order_package(schedules, widths=None):
                 own = columns[starts[row] : starts[row + 1]]
                 require(sorted(reads) == own and sorted(writes) == own, f"BG{bg} row {row} orders")
                 key = (bg, row, tuple(reads), tuple(writes))
-                if key not in stored:
-                    stored[key] = len(read_index)
-                    read_index += [own.index(c) for c in reads]
-                    write_index += [own.index(c) for c in writes]
+                if key not in distinct:
+                    distinct[key] = ([own.index(c) for c in reads], [own.index(c) for c in writes])
                 layer_row.append(row)
-                layer_edge_base.append(stored[key])
+                layer_key.append(key)
+
+    # Place the orders table by table, widest first
+    tables = {w: ([], []) for w in OFFSET_WIDTHS}
+    for key, (reads, writes) in distinct.items():
+        width = offset_width(len(reads))
+        require(width in tables, f"row degree {len(reads)} needs a {width}-bit offset table")
+        tables[width][0].extend(reads)
+        tables[width][1].extend(writes)
+    table_start, address = {}, 0
+    for width in OFFSET_WIDTHS:
+        table_start[width] = address
+        address += len(tables[width][0])
+    edge_entries = address
+    base_of, placed = {}, {w: 0 for w in OFFSET_WIDTHS}
+    for key, (reads, _) in distinct.items():
+        width = offset_width(len(reads))
+        base_of[key] = table_start[width] + placed[width]
+        placed[width] += len(reads)
+    layer_edge_base = [base_of[k] for k in layer_key]
 
     layer_width = max(1, (len(layer_row) - 1).bit_length())
-    order_width = max(1, (len(read_index) - 1).bit_length())
+    edge_width = max(1, (edge_entries - 1).bit_length())
     fits(layer_row, widths["ROW_W"], "layer row")
-    fits(read_index + write_index, widths["DEG_W"], "edge offset")
+    for width, (reads, writes) in tables.items():
+        if reads:
+            fits(reads + writes, width, f"{width}-bit edge offset")
+
+    # Pad each table to two entries so that every array and its index have a size
+    padded = {w: (r + [0] * max(0, 2 - len(r)), wr + [0] * max(0, 2 - len(wr)))
+              for w, (r, wr) in tables.items()}
+    bits = [
+        ("order bases", 2 * (rows_max + 1) * layer_width),
+        ("layer rows", len(layer_row) * widths["ROW_W"]),
+        ("layer edge bases", len(layer_row) * edge_width),
+    ] + [(f"{w}-bit read and write offsets", 2 * len(tables[w][0]) * w) for w in OFFSET_WIDTHS]
+    bits.append(("total", sum(b for _, b in bits)))
 
     text = header("Layer orders", "scripts/schedule.py")
     text += "package sx_layer_order_pkg;\n\n"
@@ -262,20 +305,29 @@ def layer_order_package(schedules, widths=None):
     text += f"  localparam int ORDER_ROWS_MIN = {min(min(schedules[bg]) for bg in GRAPHS)};\n"
     text += f"  localparam int LAYER_ENTRIES = {len(layer_row)};\n"
     text += f"  localparam int LAYER_ADDR_W = {layer_width};\n"
-    text += f"  localparam int EDGE_ENTRIES = {len(read_index)};\n"
-    text += f"  localparam int EDGE_ADDR_W = {order_width};\n\n"
-    text += "  // First layer entry of each order, by graph and active-row count\n"
+    text += f"  localparam int EDGE_ENTRIES = {edge_entries};\n"
+    text += f"  localparam int EDGE_ADDR_W = {edge_width};\n\n"
+    text += "  // Edge-offset tables, 5, 4, 3 and 2 bits wide, in one address space\n"
+    for width in OFFSET_WIDTHS:
+        size = len(padded[width][0])
+        text += f"  localparam int OFFSET{width}_START = {table_start[width]};\n"
+        text += f"  localparam int OFFSET{width}_ENTRIES = {size};\n"
+        text += f"  localparam int OFFSET{width}_ADDR_W = {(size - 1).bit_length()};\n"
+    text += "\n  // First layer entry of each order, by graph and active-row count\n"
     text += param("logic [LAYER_ADDR_W-1:0]", "ORDER_BASE", "[GRAPHS][sx_pkg::ROWS_MAX+1]", order_base)
-    text += "\n  // Row of each layer and the first entry of its read and write orders\n"
+    text += "\n  // Row of each layer and the address of its read and write offsets\n"
     text += param("logic [sx_pkg::ROW_W-1:0]", "LAYER_ROW", "[LAYER_ENTRIES]", layer_row)
     text += "\n"
     text += param("logic [EDGE_ADDR_W-1:0]", "LAYER_EDGE_BASE", "[LAYER_ENTRIES]", layer_edge_base)
     text += "\n  // Edge offsets within the row, in issue order\n"
-    text += param("logic [sx_pkg::DEG_W-1:0]", "READ_INDEX", "[EDGE_ENTRIES]", read_index)
-    text += "\n"
-    text += param("logic [sx_pkg::DEG_W-1:0]", "WRITE_INDEX", "[EDGE_ENTRIES]", write_index)
+    for width in OFFSET_WIDTHS:
+        reads, writes = padded[width]
+        text += param(f"logic [{width - 1}:0]", f"READ_OFFSET{width}", f"[OFFSET{width}_ENTRIES]", reads)
+        text += "\n"
+        text += param(f"logic [{width - 1}:0]", f"WRITE_OFFSET{width}", f"[OFFSET{width}_ENTRIES]", writes)
+        text += "\n" if width != OFFSET_WIDTHS[-1] else ""
     text += "\nendpackage\n"
-    return text
+    return text, bits
 
 
 def main():
@@ -300,7 +352,9 @@ def main():
     # Write the layer orders and their report
     import schedule
 
-    schedule.write_outputs(schedule.build_schedules(), args.gen, args.report)
+    points = schedule.grid_sets()
+    schedules, attempts = schedule.build_schedules(points)
+    schedule.write_outputs(schedules, attempts, points, args.gen, args.report)
     return 0
 
 

@@ -52,20 +52,32 @@ module sx_layer_rom
     end
   end
 
-  // Look up the edge offsets
-  always_comb begin
-    read_order_index_d = '0;
-    if (int'(read_order_addr) < EDGE_ENTRIES) begin
-      read_order_index_d = READ_INDEX[read_order_addr];
+  // Read an edge offset from the table that holds its address
+  function automatic logic [DEG_W-1:0] edge_offset(input logic [EDGE_ADDR_W-1:0] address,
+                                                   input logic write);
+    logic [OFFSET5_ADDR_W-1:0] offset5;
+    logic [OFFSET4_ADDR_W-1:0] offset4;
+    logic [OFFSET3_ADDR_W-1:0] offset3;
+    logic [OFFSET2_ADDR_W-1:0] offset2;
+    offset5 = OFFSET5_ADDR_W'(address - EDGE_ADDR_W'(unsigned'(OFFSET5_START)));
+    offset4 = OFFSET4_ADDR_W'(address - EDGE_ADDR_W'(unsigned'(OFFSET4_START)));
+    offset3 = OFFSET3_ADDR_W'(address - EDGE_ADDR_W'(unsigned'(OFFSET3_START)));
+    offset2 = OFFSET2_ADDR_W'(address - EDGE_ADDR_W'(unsigned'(OFFSET2_START)));
+    edge_offset = '0;
+    if (int'(address) < OFFSET4_START) begin
+      edge_offset = write ? WRITE_OFFSET5[offset5] : READ_OFFSET5[offset5];
+    end else if (int'(address) < OFFSET3_START) begin
+      edge_offset = DEG_W'(write ? WRITE_OFFSET4[offset4] : READ_OFFSET4[offset4]);
+    end else if (int'(address) < OFFSET2_START) begin
+      edge_offset = DEG_W'(write ? WRITE_OFFSET3[offset3] : READ_OFFSET3[offset3]);
+    end else if (int'(address) < EDGE_ENTRIES) begin
+      edge_offset = DEG_W'(write ? WRITE_OFFSET2[offset2] : READ_OFFSET2[offset2]);
     end
-  end
+  endfunction
 
-  always_comb begin
-    write_order_index_d = '0;
-    if (int'(write_order_addr) < EDGE_ENTRIES) begin
-      write_order_index_d = WRITE_INDEX[write_order_addr];
-    end
-  end
+  // Look up the edge offsets
+  assign read_order_index_d  = edge_offset(read_order_addr, 1'b0);
+  assign write_order_index_d = edge_offset(write_order_addr, 1'b1);
 
   // Register the outputs
   always_ff @(posedge clk) begin
