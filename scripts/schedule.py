@@ -2,42 +2,66 @@
 # Layer scheduling for the decode pipeline
 
 import argparse
+import heapq
 import json
 import math
 import multiprocessing
+import os
 import random
+import re
 import sys
+import time
 from fractions import Fraction
 from pathlib import Path
 
 import numpy as np
+from py3gpp.nrDLSCHInfo import getBGNInfo, getCBSInfo
 from py3gpp.nrLDPCEncode import _load_basegraph
+from py3gpp.nrRateMatchLDPC import nrRateMatchLDPC
 
-# Pipeline contract, as in sx_pkg
+ROOT = Path(__file__).resolve().parent.parent
+
+# Pipeline of sx_layer_seq; check_contract stops the script when the RTL differs
 READ_TO_WRITE = 6
 LAYERS_IN_FLIGHT = 3
+DONE_LATENCY = 3
+DECISION_HOLD = DONE_LATENCY + 1
+WALK_QUEUE = 6
+WALK_TO_ROW = 3
+WALK_TO_CLOSE = 4
+READ_QUEUE = 16
+RADIX_STAGES = 4
+EDGE_TO_QUEUE = 7 + RADIX_STAGES
 
 ROWS_MIN = 4
+CORE_ROWS = 4
 GRAPHS = (1, 2)
+COLUMNS = {1: 68, 2: 52}
+SYSTEMATIC = {1: 22, 2: 10}
 SEED = 38212
 
-# Steady state is measured over the iterations after the first.
+# Steady state is measured over the iterations after the first
 ITERATIONS = 5
 SEARCH_ITERATIONS = 3
-SEARCH_ROUNDS = 1
+SEARCH_ROUNDS = int(os.environ.get('SCHEDULE_SEARCH_ROUNDS', '1'))
 FINAL_ROUNDS = 6
-MOVES_PER_ROW = 30
+MOVES_PER_ROW = int(os.environ.get("SCHEDULE_MOVES", "200"))
+RETRY_MOVES_PER_ROW = 300
+ANNEAL_START = 2.0
+ANNEAL_END = 0.02
 
+# Grid of the iteration-time requirement
+GRID_ZC = (384, 208, 36)
 RATES = (Fraction(1, 3), Fraction(1, 2), Fraction(2, 3), Fraction(9, 10))
-GAPPED_CASES = (
-    (1, tuple(range(0, 7)) + tuple(range(36, 46))),
-    (2, tuple(range(0, 6)) + tuple(range(25, 42))),
-    (1, tuple(range(0, 4)) + tuple(range(20, 31))),
-)
+QM = 2
+RV_SEQUENCE = (0, 2, 3, 1)
 
 FAR = -(10**9)
 COLUMNS_MAX = 68
-ROOT = Path(__file__).resolve().parent.parent
+
+
+def log(message):
+    print(f"schedule: {message}", flush=True)
 
 
 def load_rows(bg):
@@ -46,94 +70,296 @@ def load_rows(bg):
     return [[int(c) for c in np.nonzero(row >= 0)[0]] for row in matrix]
 
 
-def simulate(layers, iterations, record=False):
-    """Run the read and write streams of a looped layer sequence.
+def parity_columns(bg):
+    """Degree-one column of every extension row, None for the core rows."""
+    mask = _load_basegraph(0, bg) >= 0
+    degree = mask.sum(axis=0)
+    result = []
+    for r in range(mask.shape[0]):
+        single = [int(c) for c in np.nonzero(mask[r])[0] if degree[c] == 1]
+        result.append(single[0] if r >= CORE_ROWS and len(single) == 1 else None)
+    return result
 
-    layers holds (row, reads, writes) in issue order. Returns the first-read
-    cycle of every iteration, the gap from each iteration's last write to the
-    next iteration's first write, and, if asked, the ready cycle that every
-    read of the final iteration saw.
+
+# Active-row sets of the grid
+
+
+def k0_numerator(bg, rv):
+    """x of k0 = floor(x Ncb / N) Zc, read from the first bit py3gpp selects at Ncb = N."""
+    zc = 2
+    positions = (COLUMNS[bg] - 2) * zc
+    first = int(nrRateMatchLDPC(np.arange(positions).reshape(-1, 1), 1, rv, "BPSK", 1)[0])
+    return first // zc
+
+
+def grid_blocks(bg, zc):
+    """The largest and the smallest one-block transport blocks that use lifting size zc."""
+    found = []
+    for a in range(24, 8448):
+        length = getBGNInfo(a, 0.5)["L"]
+        info = getCBSInfo(a + length, bg)
+        if info["Zc"] == zc and info["C"] == 1:
+            found.append((a, a + length, int(info["K"])))
+    return [found[-1], found[0]]
+
+
+def arc_rows(bg, zc, k_prime, k, e, rv, ncb, parity):
+    """Active rows of one transmission: the arc from k0 over e positions less fillers."""
+    n = (COLUMNS[bg] - 2) * zc
+    k0 = (k0_numerator(bg, rv) * ncb // n) * zc
+    filler_start, filler_end = k_prime - 2 * zc, k - 2 * zc
+    fillers_below = max(0, min(ncb, filler_end) - filler_start)
+    if e >= ncb - fillers_below:
+        covered = range(ncb)
+    else:
+        covered = []
+        taken = 0
+        position = k0
+        while taken < e:
+            covered.append(position)
+            if not filler_start <= position < filler_end:
+                taken += 1
+            position = position + 1 if position + 1 < ncb else 0
+    columns = {2 + p // zc for p in covered}
+    return frozenset(r for r, c in enumerate(parity) if r < CORE_ROWS or c in columns)
+
+
+def grid_sets():
+    """Every active-row set of the grid, with the points that produce it.
+
+    Each point is a base graph, Zc, transport block, rate and limited-buffer
+    setting. A transmission with rv 0 to 3 alone gives an arc, and a soft buffer
+    combined in the order 0, 2, 3, 1 gives the union of the arcs so far.
+    """
+    points = []
+    for bg in GRAPHS:
+        parity = parity_columns(bg)
+        for zc in GRID_ZC:
+            for a, k_prime, k in grid_blocks(bg, zc):
+                n = (COLUMNS[bg] - 2) * zc
+                for rate in RATES:
+                    e = QM * math.ceil(k_prime / (rate * QM))
+                    for limited in (False, True):
+                        ncb = min(n, (3 * a) // 2) if limited else n
+                        arcs = {rv: arc_rows(bg, zc, k_prime, k, e, rv, ncb, parity) for rv in range(4)}
+                        union = frozenset()
+                        for rv in RV_SEQUENCE:
+                            union = union | arcs[rv]
+                            point = dict(bg=bg, zc=zc, a=a, k_prime=k_prime, rate=rate, e=e,
+                                         limited=limited, ncb=ncb, rv=rv)
+                            points.append(dict(point, kind="arc", active=tuple(sorted(arcs[rv]))))
+                            points.append(dict(point, kind="union", active=tuple(sorted(union))))
+    return points
+
+
+def sets_by_order(points):
+    """Gapped sets of the grid grouped by the order they walk, n = highest row + 1."""
+    groups = {bg: {} for bg in GRAPHS}
+    for point in points:
+        active = point["active"]
+        if len(active) != active[-1] + 1:
+            groups[point["bg"]].setdefault(active[-1] + 1, set()).add(active)
+    return {bg: {n: sorted(s) for n, s in g.items()} for bg, g in groups.items()}
+
+
+# Pipeline model
+
+
+def simulate(walk, iterations, record=False, front=True):
+    """Run one code block's iterations through a model of the sequencer.
+
+    walk holds (active, reads, writes) for every entry of order_n. The walker
+    takes one entry a cycle with a gap after the last, and stops while six
+    entries are queued or in its ROM pipeline. An active layer is queued when
+    the next active entry reaches the row lookup, or when the order closes.
+    The read generator takes one column a cycle against 16 read-queue credits.
+    A read issues at most once a cycle, after every earlier write to its
+    column (same-cycle bypass), and a layer's first read waits for the slot of
+    the layer three back to finish writing. Writes use one port, the first
+    READ_TO_WRITE cycles after the layer's last read, and the first write of
+    an iteration waits DECISION_HOLD cycles after the last write before it.
+
+    Returns the first-read cycle of every iteration, the gap from each
+    iteration's last write to the next one's first, and, if asked, the
+    ready cycle of every column read in the final iteration. Without front,
+    the walker and the read generator are left out, which the search uses
+    for speed; the report always includes them.
     """
     ready = [FAR] * COLUMNS_MAX
-    last_read = -1
     write_end = FAR
     write_ends = [FAR] * LAYERS_IN_FLIGHT
-    starts = []
-    gaps = []
-    seen = []
-    for iteration in range(iterations):
+    departures = []
+    last_generate = FAR
+    last_issue = FAR
+    starts, gaps, seen = [], [], []
+    state = {"iteration_end": FAR}
+
+    def run_layer(reads, writes, queued, first, iteration):
+        nonlocal last_generate, last_issue, write_end
         final = record and iteration == iterations - 1
-        previous_end = write_end
-        for index, (row, reads, writes) in enumerate(layers):
-            cycle = last_read
-            oldest = write_ends[-LAYERS_IN_FLIGHT]
-            if oldest > cycle:
-                cycle = oldest
-            if final:
-                seen.append({c: ready[c] for c in reads})
-            first_read = None
-            for column in reads:
-                cycle += 1
-                if ready[column] > cycle:
-                    cycle = ready[column]
-                if first_read is None:
-                    first_read = cycle
-            last_read = cycle
-            first_write = last_read + READ_TO_WRITE
-            if write_end >= first_write:
-                first_write = write_end + 1
+        if final:
+            seen.append({c: ready[c] for c in reads})
+        for index, column in enumerate(reads):
+            if not front:
+                issue = max(last_issue + 1, ready[column])
+                if index == 0:
+                    issue = max(issue, write_ends[-LAYERS_IN_FLIGHT] + 1)
+                    if first:
+                        starts.append(issue)
+                last_issue = issue
+                continue
+            generate = last_generate + 1
+            if index == 0 and queued + 1 > generate:
+                generate = queued + 1
+            if len(departures) >= READ_QUEUE and departures[-READ_QUEUE] + 1 > generate:
+                generate = departures[-READ_QUEUE] + 1
+            departure = max(generate + EDGE_TO_QUEUE + 1, last_issue)
+            issue = max(departure + 1, last_issue + 1, ready[column])
             if index == 0:
-                starts.append(first_read)
-                gaps.append(first_write - previous_end)
-            for column in writes:
-                ready[column] = first_write
-                first_write += 1
-            write_end = first_write - 1
-            write_ends.append(write_end)
+                issue = max(issue, write_ends[-LAYERS_IN_FLIGHT] + 1)
+                if first:
+                    starts.append(issue)
+            departures.append(departure)
+            last_generate, last_issue = generate, issue
+        first_write = max(last_issue + READ_TO_WRITE, write_end + 1)
+        if first and iteration > 0:
+            first_write = max(first_write, state["iteration_end"] + DECISION_HOLD)
+            gaps.append(first_write - state["iteration_end"])
+        for column in writes:
+            ready[column] = first_write
+            first_write += 1
+        write_end = first_write - 1
+        write_ends.append(write_end)
+        return last_generate
+
+    if not front:
+        for iteration in range(iterations):
+            first = True
+            for active, reads, writes in walk:
+                if active:
+                    run_layer(reads, writes, FAR, first, iteration)
+                    first = False
+            state["iteration_end"] = write_end
+        return starts, gaps, seen
+
+    recent_active, recent_idle = [], []
+    walk_cycle = FAR
+    for iteration in range(iterations):
+        held = None
+        first = True
+        for position, (active, reads, writes) in enumerate(walk):
+            cycle = walk_cycle + (2 if position == 0 and iteration else 1)
+            ends = recent_active[-WALK_QUEUE:] + recent_idle[-WALK_QUEUE:]
+            if held is not None:
+                ends.append(math.inf)
+            if len(ends) >= WALK_QUEUE:
+                cycle = max(cycle, heapq.nlargest(WALK_QUEUE, ends)[-1] + 1)
+            walk_cycle = cycle
+            if not active:
+                recent_idle.append(cycle + WALK_TO_ROW)
+                continue
+            if held is not None:
+                reads_held, writes_held, first_held = held
+                recent_active.append(
+                    run_layer(reads_held, writes_held, cycle + WALK_TO_ROW, first_held, iteration))
+            held = (reads, writes, first)
+            first = False
+
+        # Close the order
+        reads_held, writes_held, first_held = held
+        recent_active.append(
+            run_layer(reads_held, writes_held, walk_cycle + WALK_TO_CLOSE, first_held, iteration))
+        state["iteration_end"] = write_end
     return starts, gaps, seen
 
 
-def measure(layers, iterations=ITERATIONS):
+def measure(walk, iterations=ITERATIONS):
     """Steady-state cycles per iteration and the smallest decision gap."""
-    starts, gaps, _ = simulate(layers, iterations)
+    starts, gaps, _ = simulate(walk, iterations)
     periods = [b - a for a, b in zip(starts[1:], starts[2:])]
-    return max(periods), min(gaps[1:])
+    return max(periods), min(gaps[1:]) if len(gaps) > 1 else gaps[0]
 
 
-def neighbours(rows, order):
-    """Distance from every layer and column to the next and previous user."""
-    count = len(order)
-    users = {}
-    for index, row in enumerate(order):
-        for column in rows[row]:
-            users.setdefault(column, []).append(index)
+def walk_of(order, reads, writes, active):
+    """Entries of order_n as the walker sees them for one active set."""
+    return [(row in active, reads[row], writes[row]) for row in order]
+
+
+def target(rows, active):
+    return Fraction(11, 10) * sum(len(rows[r]) for r in active) + 16
+
+
+# Order search
+
+
+def neighbours(rows, order, sets):
+    """Distance in active layers to the next and previous user of every column.
+
+    Each distance is the smallest over the sets that contain the layer, so a
+    layer's orders suit the tightest neighbour it meets in any of them.
+    """
     following = [{} for _ in order]
     preceding = [{} for _ in order]
-    for column, places in users.items():
-        last = len(places) - 1
-        for k, index in enumerate(places):
-            ahead = places[k + 1] if k < last else places[0] + count
-            behind = places[k - 1] if k else places[-1] - count
-            following[index][column] = ahead - index
-            preceding[index][column] = index - behind
+    for active in sets:
+        places = [i for i, row in enumerate(order) if row in active]
+        count = len(places)
+        users = {}
+        for k, i in enumerate(places):
+            for column in rows[order[i]]:
+                users.setdefault(column, []).append(k)
+        for column, ks in users.items():
+            last = len(ks) - 1
+            for j, k in enumerate(ks):
+                ahead = ks[j + 1] if j < last else ks[0] + count
+                behind = ks[j - 1] if j else ks[-1] - count
+                i = places[k]
+                reader = places[ahead % count]
+                step = (ahead - k, reader)
+                if column not in following[i] or step < following[i][column]:
+                    following[i][column] = step
+                preceding[i][column] = min(preceding[i].get(column, count), k - behind)
     return following, preceding
 
 
 def write_orders(rows, order, reads, following):
     """Write first the columns that the following layers read soonest."""
-    count = len(order)
     position = [{c: p for p, c in enumerate(reads[row])} for row in order]
     writes = {}
     for index, row in enumerate(order):
         steps = following[index]
-        keys = {c: (steps[c], position[(index + steps[c]) % count][c], c) for c in rows[row]}
+        keys = {c: (steps[c][0], position[steps[c][1]][c], c) for c in rows[row]}
         writes[row] = sorted(rows[row], key=keys.__getitem__)
     return writes
 
 
-def derive_orders(rows, order, rounds, iterations):
+def evaluate_sets(rows, order, reads, writes, sets, iterations, record=False, front=True):
+    """Cycles per iteration of every set and, if asked, the lateness of every read."""
+    periods = []
+    lateness = [{} for _ in order]
+    for active in sets:
+        walk = walk_of(order, reads, writes, active)
+        starts, _, seen = simulate(walk, iterations, record=record, front=front)
+        periods.append(max(b - a for a, b in zip(starts[1:], starts[2:])))
+        if record:
+            places = [i for i, row in enumerate(order) if row in active]
+            for i, ready in zip(places, seen):
+                base = min(ready.values())
+                for column, cycle in ready.items():
+                    late = cycle - base
+                    if late > lateness[i].get(column, FAR):
+                        lateness[i][column] = late
+    return periods, lateness
+
+
+def cost_of(rows, sets, periods):
+    """Total excess over the target, then the worst excess, then the total cycles, in one figure."""
+    excess = [float(Fraction(p) - target(rows, s)) for p, s in zip(periods, sets)]
+    return 100 * sum(e for e in excess if e > 0) + max(excess) + 0.001 * sum(periods)
+
+
+def derive_orders(rows, order, sets, rounds, iterations, front=True):
     """Alternate read and write orders from the simulated ready cycles."""
-    following, preceding = neighbours(rows, order)
+    following, preceding = neighbours(rows, order, sets)
 
     # Start with the columns of the nearest earlier writer read last
     reads = {
@@ -143,17 +369,18 @@ def derive_orders(rows, order, rounds, iterations):
     best = None
     for round_index in range(rounds):
         writes = write_orders(rows, order, reads, following)
-        layers = [(row, reads[row], writes[row]) for row in order]
-        starts, gaps, seen = simulate(layers, iterations, record=round_index < rounds - 1)
-        period = max(b - a for a, b in zip(starts[1:], starts[2:]))
-        if best is None or period < best[0]:
-            best = (period, dict(reads), writes)
-        if round_index == rounds - 1:
+        more = round_index < rounds - 1
+        periods, lateness = evaluate_sets(rows, order, reads, writes, sets, iterations, record=more,
+                                          front=front)
+        cost = cost_of(rows, sets, periods)
+        if best is None or cost < best[0]:
+            best = (cost, dict(reads), writes, periods)
+        if not more:
             break
 
         # Read late-ready columns last, keeping the previous order among ties
         for index, row in enumerate(order):
-            rank = {c: (seen[index][c], p) for p, c in enumerate(reads[row])}
+            rank = {c: (lateness[index].get(c, 0), p) for p, c in enumerate(reads[row])}
             reads[row] = sorted(reads[row], key=rank.__getitem__)
     return best
 
@@ -186,8 +413,8 @@ def initial_order(rows, count):
     return order
 
 
-def search(rows, count, seed):
-    """Local search on the layer order, ends held to the degree rule."""
+def search(rows, count, sets, seed, moves, start=None):
+    """Annealed local search on the layer order, ends held to the degree rule."""
     degree = [len(rows[r]) for r in range(count)]
     longest = max(degree)
     shortest = min(degree)
@@ -197,13 +424,14 @@ def search(rows, count, seed):
         return degree[order[0]] == longest and degree[order[-1]] == shortest
 
     def cost(order):
-        return derive_orders(rows, order, SEARCH_ROUNDS, SEARCH_ITERATIONS)[0]
+        return derive_orders(rows, order, sets, SEARCH_ROUNDS, SEARCH_ITERATIONS, front=False)[0]
 
-    order = initial_order(rows, count)
-    best = cost(order)
-    target = sum(degree)
-    for _ in range(MOVES_PER_ROW * count):
-        if best <= target:
+    order = list(start) if start else initial_order(rows, count)
+    current = best = cost(order)
+    best_order = list(order)
+    floor = cost_of(rows, sets, [sum(len(rows[r]) for r in s) for s in sets])
+    for move in range(moves):
+        if best <= floor:
             break
         trial = list(order)
         i, j = sorted(generator.sample(range(count), 2))
@@ -214,204 +442,101 @@ def search(rows, count, seed):
         if not allowed(trial):
             continue
         value = cost(trial)
-        if value <= best:
-            order, best = trial, value
-    _, reads, writes = derive_orders(rows, order, FINAL_ROUNDS, ITERATIONS)
-    return order, reads, writes
+        heat = ANNEAL_START * (ANNEAL_END / ANNEAL_START) ** (move / max(1, moves - 1))
+        if value <= current or generator.random() < math.exp((current - value) / heat):
+            order, current = trial, value
+            if value < best:
+                best_order, best = list(trial), value
+    _, reads, writes, periods = derive_orders(rows, best_order, sets, FINAL_ROUNDS, ITERATIONS)
+    return best_order, reads, writes, periods
 
 
-def schedule_point(point):
-    bg, count = point
+def schedule_point(task):
+    """Search order_n for one graph and row count against every set that walks it."""
+    bg, count, gapped, attempt, start = task
     rows = load_rows(bg)
-    order, reads, writes = search(rows, count, SEED + 100 * bg + count)
-    return bg, count, {
+    sets = [tuple(range(count))] + list(gapped)
+    began = time.time()
+    seed = SEED + 100 * bg + count
+    if attempt == 1:
+        # Search the gapless set alone first, then every set from that order
+        order, reads, writes, periods = search(rows, count, sets[:1], seed, MOVES_PER_ROW * count)
+        if gapped:
+            order, reads, writes, periods = search(rows, count, sets, seed + 1,
+                                                   MOVES_PER_ROW * count, order)
+    else:
+        order, reads, writes, periods = search(rows, count, sets, seed + 2,
+                                               RETRY_MOVES_PER_ROW * count, start)
+    entry = {
         "order": order,
         "read": [reads[r] for r in order],
         "write": [writes[r] for r in order],
     }
+    excess = [float(Fraction(p) - target(rows, s)) for p, s in zip(periods, sets)]
+    return bg, count, attempt, entry, max(excess), round(time.time() - began)
+
+
+def rtl_value(path, pattern):
+    match = re.search(pattern, (ROOT / path).read_text())
+    return int(match.group(1)) if match else None
 
 
 def check_contract():
-    """Stop if the shared package no longer states the modelled pipeline."""
+    """Stop if the RTL no longer has the pipeline that the model assumes."""
     import gen_tables
 
     package = gen_tables.shared_constants()
-    stated = (package.get("READ_TO_WRITE"), package.get("LAYERS_IN_FLIGHT"))
-    if stated != (READ_TO_WRITE, LAYERS_IN_FLIGHT):
-        raise SystemExit(f"schedule: sx_pkg states {stated}, the model assumes "
-                         f"{(READ_TO_WRITE, LAYERS_IN_FLIGHT)}")
+    stated = {
+        "READ_TO_WRITE": (package.get("READ_TO_WRITE"), READ_TO_WRITE),
+        "LAYERS_IN_FLIGHT": (package.get("LAYERS_IN_FLIGHT"), LAYERS_IN_FLIGHT),
+        "walker LAYER_QUEUE_DEPTH": (
+            rtl_value("rtl/seq/sx_seq_walk.sv", r"LAYER_QUEUE_DEPTH\s*=\s*(\d+)"), WALK_QUEUE),
+        "edges READ_QUEUE_DEPTH": (
+            rtl_value("rtl/seq/sx_seq_edges.sv", r"READ_QUEUE_DEPTH\s*=\s*(\d+)"), READ_QUEUE),
+        "edges RADIX_STAGES": (
+            rtl_value("rtl/seq/sx_seq_edges.sv", r"RADIX_STAGES\s*=\s*(\d+)"), RADIX_STAGES),
+        "array done latency": (
+            rtl_value("rtl/np/sx_np_array_chk.sv", r"p2_valid && p2_last \|-> ##(\d+) done_valid"),
+            DONE_LATENCY),
+    }
+    wrong = {k: v for k, v in stated.items() if v[0] != v[1]}
+    if wrong:
+        raise SystemExit("schedule: the RTL states " + ", ".join(
+            f"{k} = {v[0]} where the model assumes {v[1]}" for k, v in wrong.items()))
 
 
-def build_schedules():
-    """Layer, read and write orders for every graph and gapless row count."""
+def build_schedules(points):
+    """Layer, read and write orders for every graph and row count, in two attempts."""
     check_contract()
-    points = [(bg, n) for bg in GRAPHS for n in range(ROWS_MIN, len(load_rows(bg)) + 1)]
-    points.sort(key=lambda p: -p[1])
+    gapped = sets_by_order(points)
+    tasks = [(bg, n, gapped[bg].get(n, []), 1, None)
+             for bg in GRAPHS for n in range(ROWS_MIN, len(load_rows(bg)) + 1)]
+    tasks.sort(key=lambda t: -(t[1] * (1 + len(t[2]))))
     schedules = {bg: {} for bg in GRAPHS}
-    print(f"schedule: searching {len(points)} layer orders", flush=True)
-    with multiprocessing.Pool() as pool:
-        for done, (bg, count, entry) in enumerate(pool.imap_unordered(schedule_point, points), 1):
-            schedules[bg][count] = entry
-            if done % 10 == 0 or done == len(points):
-                print(f"schedule: {done} of {len(points)} searched", flush=True)
-    return schedules
+    attempts = {bg: {} for bg in GRAPHS}
+    workers = int(os.environ.get("SCHEDULE_JOBS", "4"))
+    log(f"searching {len(tasks)} layer orders against "
+        f"{sum(len(t[2]) for t in tasks)} gapped sets, {workers} processes")
+    with multiprocessing.Pool(workers) as pool:
+        retry = []
+        for done, (bg, n, attempt, entry, worst, seconds) in enumerate(
+                pool.imap_unordered(schedule_point, tasks), 1):
+            schedules[bg][n] = entry
+            attempts[bg][n] = [worst]
+            if worst > 0:
+                retry.append((bg, n, gapped[bg].get(n, []), 2, entry["order"]))
+            log(f"BG{bg} n = {n}: worst excess {worst:.1f} after {seconds} s ({done} of {len(tasks)})")
+        if retry:
+            log(f"second attempt on {len(retry)} orders that miss")
+        for bg, n, attempt, entry, worst, seconds in pool.imap_unordered(schedule_point, retry):
+            attempts[bg][n].append(worst)
+            if worst < attempts[bg][n][0]:
+                schedules[bg][n] = entry
+            log(f"BG{bg} n = {n}: second attempt worst excess {worst:.1f} after {seconds} s")
+    return schedules, attempts
 
 
-def layers_for(schedule, active):
-    """Walk order_n for the highest active row and skip the inactive rows."""
-    entry = schedule[max(active) + 1]
-    return [
-        (row, reads, writes)
-        for row, reads, writes in zip(entry["order"], entry["read"], entry["write"])
-        if row in active
-    ]
-
-
-def rate_rows(bg, rate, row_count):
-    """Active rows for a code rate: ceil(22/R) - 20 on BG1, ceil(10/R) - 8 on BG2."""
-    systematic, core = (22, 20) if bg == 1 else (10, 8)
-    return min(math.ceil(Fraction(systematic) / rate) - core, row_count)
-
-
-def evaluate(layers, rows, active):
-    """Stalls, cycles, target and decision gap of one active-row set."""
-    edges = sum(len(rows[r]) for r in active)
-    period, gap = measure(layers)
-    return edges, period - edges, period, Fraction(11, 10) * edges + 16, gap
-
-
-def table_line(label, bg, active, result, extra=""):
-    edges, stalls, period, target, gap = result
-    verdict = "pass" if period <= target else "miss"
-    return (
-        f"{label:<16} BG{bg} {len(active):>6} {edges:>4} {stalls:>6} {period:>6}"
-        f" {float(target):>7.1f} {gap:>4}  {verdict}{extra}"
-    )
-
-
-def two_run_chunk(task):
-    """Every set of rows 0 to a and b to c for one graph and one c."""
-    bg, last, entry = task
-    rows = load_rows(bg)
-    schedule = {last + 1: entry}
-    count = misses = 0
-    worst = (Fraction(0), None)
-    for a in range(ROWS_MIN - 1, last - 1):
-        for b in range(a + 2, last + 1):
-            active = tuple(range(a + 1)) + tuple(range(b, last + 1))
-            edges, stalls, period, target, gap = evaluate(layers_for(schedule, active), rows, active)
-            count += 1
-            if period > target:
-                misses += 1
-                if period - target > worst[0]:
-                    worst = (period - target, active)
-    return bg, count, misses, worst
-
-
-def own_order_stalls(bg, active):
-    """Stalls when the set gets an order searched for it alone."""
-    rows = load_rows(bg)
-    subset = [rows[r] for r in active]
-    order, reads, writes = search(subset, len(subset), SEED + 7 * bg + len(subset))
-    period, _ = measure([(r, reads[r], writes[r]) for r in order])
-    return period - sum(len(c) for c in subset)
-
-
-def worst_key(worst):
-    """Largest excess first, then the lowest rows, so the pick is repeatable."""
-    excess, active = worst
-    return (excess, [-r for r in active] if active else [])
-
-
-HEADING = f"{'':<16} BG  layers    E stalls cycles  target  gap  result"
-
-
-def make_report(schedules):
-    lines = [
-        "Layer schedule report",
-        "",
-        "Generated by scripts/schedule.py from py3gpp 0.6.0 base graphs. Do not edit by hand.",
-        "",
-        "The model issues one read and one write per cycle. A layer's first write comes at",
-        f"least {READ_TO_WRITE} cycles after its last read, and its writes follow those of the "
-        "previous layer",
-        "through the one write port. A read waits until every earlier write to its column has",
-        "issued, with a same-cycle bypass, and the reads behind it wait too. At most "
-        f"{LAYERS_IN_FLIGHT} layers are",
-        "in flight between their first read and last write, and the next iteration's reads",
-        "follow the last layer's reads directly.",
-        "",
-        "Cycles per iteration are the largest distance between the first reads of consecutive",
-        f"iterations over iterations 2 to {ITERATIONS - 1}, which is the steady state. "
-        "Stalls are cycles less E,",
-        "where E counts the non-null circulants of the active rows. The target is 1.1 * E + 16.",
-        "The count does not depend on Zc, so it holds for every lifting size (384, 208 and 36",
-        "included). Gap is the smallest distance in cycles from an iteration's last write to",
-        "the next iteration's first write, the time that the syndrome decision has. The model",
-        "does not hold writes for that decision.",
-        "",
-        "Measured points",
-        "",
-        "A rate R maps to n = ceil(22/R) - 20 active rows on BG1 and n = ceil(10/R) - 8 on BG2,",
-        "clipped to the row count, with rows 0 to n-1 active.",
-        "",
-        HEADING.replace(" " * 16, f"{'rate':<16}", 1),
-    ]
-    for bg in GRAPHS:
-        rows = load_rows(bg)
-        for rate in RATES:
-            active = tuple(range(rate_rows(bg, rate, len(rows))))
-            result = evaluate(layers_for(schedules[bg], active), rows, active)
-            lines.append(table_line(str(rate), bg, active, result))
-
-    lines += [
-        "",
-        "Active rows with gaps",
-        "",
-        "A set with gaps walks the order of n = highest active row + 1 and skips the inactive",
-        "rows, and every remaining layer keeps its read and write orders. Own is the stall count",
-        "that the same search reaches when it orders the set alone, for comparison only.",
-        "",
-        HEADING.replace(" " * 16, f"{'rows':<16}", 1) + "   own",
-    ]
-    for bg, active in GAPPED_CASES:
-        rows = load_rows(bg)
-        label = ",".join(span_text(s) for s in spans(active))
-        result = evaluate(layers_for(schedules[bg], active), rows, active)
-        lines.append(table_line(label, bg, active, result, f"  {own_order_stalls(bg, active):>4}"))
-
-    # Evaluate every two-run set
-    tasks = [
-        (bg, last, schedules[bg][last + 1])
-        for bg in GRAPHS
-        for last in range(ROWS_MIN + 1, max(schedules[bg]))
-    ]
-    totals = {bg: [0, 0, (Fraction(0), None)] for bg in GRAPHS}
-    with multiprocessing.Pool() as pool:
-        for bg, count, misses, worst in pool.imap_unordered(two_run_chunk, tasks):
-            totals[bg][0] += count
-            totals[bg][1] += misses
-            totals[bg][2] = max(totals[bg][2], worst, key=worst_key)
-    lines += [
-        "",
-        "Every set of the form rows 0 to a and b to c, with a >= 3 and b >= a + 2, was also",
-        "evaluated with the skip rule.",
-        "",
-        f"{'':<4} {'sets':>6} {'miss':>6}  {'worst excess':>12}  worst rows",
-    ]
-    for bg in GRAPHS:
-        count, misses, (excess, active) = totals[bg]
-        where = ",".join(span_text(s) for s in spans(active)) if active else "none"
-        lines.append(f"BG{bg} {count:>6} {misses:>6}  {float(excess):>12.1f}  {where}")
-
-    lines += ["", "Every gapless row count", "", HEADING.replace(" " * 16, f"{'rows 0 to n-1':<16}", 1)]
-    for bg in GRAPHS:
-        rows = load_rows(bg)
-        for count in sorted(schedules[bg]):
-            active = tuple(range(count))
-            result = evaluate(layers_for(schedules[bg], active), rows, active)
-            lines.append(table_line(f"n = {count}", bg, active, result))
-    return "\n".join(lines) + "\n"
+# Report
 
 
 def spans(active):
@@ -425,8 +550,197 @@ def spans(active):
     return runs
 
 
-def span_text(run):
-    return f"{run[0]}" if run[0] == run[1] else f"{run[0]}-{run[1]}"
+def span_text(active):
+    return ",".join(f"{a}" if a == b else f"{a}-{b}" for a, b in spans(active))
+
+
+def set_result(schedules, rows, bg, active):
+    """Edges, cycles, target and decision gap of one active set."""
+    entry = schedules[bg][active[-1] + 1]
+    reads = dict(zip(entry["order"], entry["read"]))
+    writes = dict(zip(entry["order"], entry["write"]))
+    period, gap = measure(walk_of(entry["order"], reads, writes, set(active)))
+    edges = sum(len(rows[r]) for r in active)
+    return edges, period, target(rows, active), gap
+
+
+def rate_rows(bg, rate, row_count):
+    """Active rows for a code rate: ceil(22/R) - 20 on BG1, ceil(10/R) - 8 on BG2."""
+    return min(math.ceil(Fraction(SYSTEMATIC[bg]) / rate) - (SYSTEMATIC[bg] - 2), row_count)
+
+
+def verdict(period, goal):
+    return "pass" if period <= goal else "miss"
+
+
+def two_run_chunk(task):
+    """Every set of rows 0 to a and b to c for one graph and one c."""
+    bg, last, entry = task
+    rows = load_rows(bg)
+    schedules = {bg: {last + 1: entry}}
+    count = misses = 0
+    worst = (Fraction(-10**6), ())
+    for a in range(ROWS_MIN - 1, last - 1):
+        for b in range(a + 2, last + 1):
+            active = tuple(range(a + 1)) + tuple(range(b, last + 1))
+            _, period, goal, _ = set_result(schedules, rows, bg, active)
+            count += 1
+            misses += period > goal
+            if period - goal > worst[0]:
+                worst = (period - goal, active)
+    return bg, count, misses, worst
+
+
+MODEL_TEXT = f"""\
+The model follows the sequencer cycle by cycle where it limits the iteration
+time. The walker takes one entry of order_n a cycle, leaves one cycle after
+the last entry, and stops while {WALK_QUEUE} entries are queued or in its ROM pipeline.
+An active layer is queued when the next active entry reaches the row lookup,
+or when the order closes. The read generator takes one column a cycle against
+{READ_QUEUE} read-queue credits, and a read reaches the issue stage {EDGE_TO_QUEUE + 2} cycles after it
+is generated. A read issues at most once a cycle and waits until every
+earlier write to its column has issued, with a same-cycle bypass, and the
+reads behind it wait too. A layer's first read waits until the layer
+{LAYERS_IN_FLIGHT} back has finished writing. A layer's first write comes at least
+{READ_TO_WRITE} cycles after its last read and follows the previous layer's writes
+through the one write port. The first write of an iteration is held until
+the array has reported the previous iteration's last layer ({DONE_LATENCY} cycles
+after its last write), so it comes at least {DECISION_HOLD} cycles after that write.
+
+Cycles per iteration are the largest distance between the first reads of
+consecutive iterations over iterations 2 to {ITERATIONS - 1}, which is the steady
+state. E counts the non-null circulants of the active rows and the target is
+1.1 * E + 16. The count does not depend on Zc, so a set gives the same figure
+at every lifting size. Gap is the smallest distance in cycles from an
+iteration's last write to the next iteration's first write.
+"""
+
+GRID_TEXT = f"""\
+Each point is a base graph, a lifting size, a transport block of one code
+block, a code rate R and the limited-buffer setting. The transport blocks are
+the largest and the smallest sizes A whose code block uses that lifting size
+(TS 38.212 5.2.2 through py3gpp). E is {QM} * ceil(K' / ({QM} R)). With limited
+buffer on, TBS_LBRM is A, so Ncb = min(N, floor(3 A / 2)). k0 follows TS 38.212
+5.4.2.1 with the x of each rv read from py3gpp's rate matcher. A transmission
+covers the positions from k0 onwards until its E-th LLR, fillers included and
+wrapping at Ncb, and row m >= 4 is active when its degree-one parity column
+holds a covered position. Each rv is listed alone (arc) and as the union of the
+arcs of a soft buffer combined in the order {', '.join(str(r) for r in RV_SEQUENCE)} up to that rv (union).
+A set with gaps walks order_n for n = highest active row + 1 and skips the
+inactive rows, and each remaining layer keeps its read and write orders.
+"""
+
+
+def make_report(schedules, attempts, points, rom_bits):
+    heading = f"{'':<16} BG  layers    E stalls cycles  target  gap  result"
+    lines = [
+        "Layer schedule report",
+        "",
+        "Generated by scripts/schedule.py from py3gpp 0.6.0 base graphs. Do not edit by hand.",
+        "",
+        MODEL_TEXT,
+        "Measured points",
+        "",
+        "A rate R maps to n = ceil(22/R) - 20 active rows on BG1 and n = ceil(10/R) - 8 on BG2,",
+        "clipped to the row count, with rows 0 to n-1 active.",
+        "",
+        heading.replace(" " * 16, f"{'rate':<16}", 1),
+    ]
+    rows_of = {bg: load_rows(bg) for bg in GRAPHS}
+    for bg in GRAPHS:
+        rows = rows_of[bg]
+        for rate in RATES:
+            active = tuple(range(rate_rows(bg, rate, len(rows))))
+            edges, period, goal, gap = set_result(schedules, rows, bg, active)
+            lines.append(f"{str(rate):<16} BG{bg} {len(active):>6} {edges:>4} {period - edges:>6} "
+                         f"{period:>6} {float(goal):>7.1f} {gap:>4}  {verdict(period, goal)}")
+
+    # Every point and set of the grid
+    lines += ["", "Active-row sets of the grid", "", GRID_TEXT]
+    lines.append(f"{'BG':<3} {'Zc':>3} {'A':>5} {'rate':>5} {'LBRM':>4} {'rv':>2} {'kind':<5} "
+                 f"{'E':>4} {'cycles':>6} {'target':>7}  result  rows")
+    results = {}
+    for point in points:
+        key = (point["bg"], point["active"])
+        if key not in results:
+            results[key] = set_result(schedules, rows_of[point["bg"]], *key)
+        edges, period, goal, _ = results[key]
+        lines.append(
+            f"BG{point['bg']} {point['zc']:>3} {point['a']:>5} {str(point['rate']):>5} "
+            f"{'on' if point['limited'] else 'off':>4} {point['rv']:>2} {point['kind']:<5} "
+            f"{edges:>4} {period:>6} {float(goal):>7.1f}  {verdict(period, goal):<6}  "
+            f"{span_text(point['active'])}")
+    missing = {k: v for k, v in results.items() if v[1] > v[2]}
+    gapped = [k for k in results if len(k[1]) != k[1][-1] + 1]
+    lines += [
+        "",
+        f"The grid gives {len(points)} point and set pairs and {len(results)} distinct sets, "
+        f"{len(gapped)} of them with gaps.",
+        f"{len(missing)} distinct sets miss the target.",
+    ]
+
+    # Orders searched twice
+    lines += ["", "Second attempts", ""]
+    retried = []
+    if attempts is None:
+        lines.append("The orders were read from the committed JSON copy and not searched in this run.")
+    else:
+        retried = [(bg, n, a) for bg in GRAPHS for n, a in sorted(attempts[bg].items()) if len(a) > 1]
+    if attempts is None:
+        pass
+    elif retried:
+        lines.append("These orders missed on some set after the first search and were searched again")
+        lines.append("from the first result. The figure is the worst excess over the target in cycles.")
+        lines.append("")
+        lines.append(f"{'order':<10} {'first':>7} {'second':>7}")
+        for bg, n, a in retried:
+            lines.append(f"{'BG' + str(bg) + ' n=' + str(n):<10} {a[0]:>7.1f} {a[1]:>7.1f}")
+    else:
+        lines.append("Every order met the target on all its sets after the first search.")
+    lines += ["", "Sets that still miss after two attempts", ""]
+    if missing:
+        for (bg, active), (edges, period, goal, _) in sorted(missing.items()):
+            lines.append(f"BG{bg} rows {span_text(active)}: best {period} cycles against "
+                         f"{float(goal):.1f} (E = {edges})")
+    else:
+        lines.append("None. Every set of the grid meets the target in the model.")
+
+    # Every two-run set, for information
+    tasks = [(bg, last, schedules[bg][last + 1])
+             for bg in GRAPHS for last in range(ROWS_MIN + 1, max(schedules[bg]))]
+    totals = {bg: [0, 0, (Fraction(-10**6), ())] for bg in GRAPHS}
+    with multiprocessing.Pool(int(os.environ.get("SCHEDULE_JOBS", "4"))) as pool:
+        for bg, count, misses, worst in pool.imap_unordered(two_run_chunk, tasks):
+            totals[bg][0] += count
+            totals[bg][1] += misses
+            totals[bg][2] = max(totals[bg][2], worst, key=lambda w: (w[0], [-r for r in w[1]]))
+    lines += [
+        "",
+        "Sets of two runs",
+        "",
+        "Every set of the form rows 0 to a and b to c, with a >= 3 and b >= a + 2, was also",
+        "evaluated with the skip rule. Most of them are not produced by any rv, and the orders",
+        "were not searched for them.",
+        "",
+        f"{'':<4} {'sets':>6} {'miss':>6}  {'worst excess':>12}  worst rows",
+    ]
+    for bg in GRAPHS:
+        count, misses, (excess, active) = totals[bg]
+        lines.append(f"BG{bg} {count:>6} {misses:>6}  {float(excess):>12.1f}  "
+                     f"{span_text(active) if active else 'none'}")
+
+    lines += ["", "Every gapless row count", "", heading.replace(" " * 16, f"{'rows 0 to n-1':<16}", 1)]
+    for bg in GRAPHS:
+        rows = rows_of[bg]
+        for count in sorted(schedules[bg]):
+            active = tuple(range(count))
+            edges, period, goal, gap = set_result(schedules, rows, bg, active)
+            lines.append(f"{'n = ' + str(count):<16} BG{bg} {count:>6} {edges:>4} {period - edges:>6} "
+                         f"{period:>6} {float(goal):>7.1f} {gap:>4}  {verdict(period, goal)}")
+
+    lines += ["", "Layer-order ROM", ""]
+    lines += [f"{name:<34} {bits:>7} bits" for name, bits in rom_bits]
+    return "\n".join(lines) + "\n"
 
 
 def order_json(schedules):
@@ -450,31 +764,48 @@ def order_json(schedules):
     return "\n".join(lines) + "\n"
 
 
-def write_outputs(schedules, gen_dir, report_path, show=False):
+def write_outputs(schedules, attempts, points, gen_dir, report_path, show=False):
     """Write the order package, its JSON copy and the report."""
     import gen_tables
 
     gen_dir.mkdir(parents=True, exist_ok=True)
+    package, rom_bits = gen_tables.layer_order_package(schedules)
     for name, text in (
-        ("sx_layer_order_pkg.sv", gen_tables.layer_order_package(schedules)),
+        ("sx_layer_order_pkg.sv", package),
         ("sx_layer_order.json", order_json(schedules)),
     ):
         (gen_dir / name).write_text(text)
-        print(f"schedule: wrote {gen_dir / name}", flush=True)
-    report = make_report(schedules)
+        log(f"wrote {gen_dir / name}")
+    report = make_report(schedules, attempts, points, rom_bits)
     report_path.parent.mkdir(parents=True, exist_ok=True)
     report_path.write_text(report)
-    print(f"schedule: wrote {report_path}", flush=True)
+    log(f"wrote {report_path}")
     if show:
         print(report, end="")
 
 
+def load_json(path):
+    """Orders of a committed JSON copy, for a report without a new search."""
+    data = json.loads(Path(path).read_text())
+    return {bg: {int(n): e for n, e in data[f"bg{bg}"].items()} for bg in GRAPHS}
+
+
 def main():
-    parser = argparse.ArgumentParser(description="Search the layer orders and report the stalls.")
+    parser = argparse.ArgumentParser(description="Search the layer orders and report the cycles.")
     parser.add_argument("--gen", type=Path, default=ROOT / "rtl" / "gen")
     parser.add_argument("--report", type=Path, default=ROOT / "doc" / "schedule_report.txt")
+    parser.add_argument("--orders", type=Path,
+                        help="report on the orders of this JSON copy instead of searching")
     args = parser.parse_args()
-    write_outputs(build_schedules(), args.gen, args.report, show=True)
+    points = grid_sets()
+    log(f"{len(points)} point and set pairs on the grid")
+    if args.orders:
+        check_contract()
+        schedules = load_json(args.orders)
+        attempts = None
+    else:
+        schedules, attempts = build_schedules(points)
+    write_outputs(schedules, attempts, points, args.gen, args.report)
     return 0
 
 
