@@ -2,25 +2,57 @@ Mutants
 =======
 
 The mutant table in ``dv/mutants/table.csv`` holds 30 one-line faults in the
-unit RTL. Each row is a deliberate test bug. It is applied to a copy of the
-repository and run against the unit test named in its row, and the product
-RTL is never changed. A mutant is killed when that test fails, including by
-an assertion or by the testbench's cycle watchdog.
+unit RTL. Every row is a deliberate test bug. The runner applies it to a copy
+of the repository and runs the unit test named in its row, and the product
+RTL is never changed. Nothing in the RTL selects or enables a mutant. A
+mutant is killed when a case of that test fails that passes on an unchanged
+copy, whether by a wrong result, an assertion or the testbench's cycle
+watchdog.
 
 Table
 -----
 
+The table is a CSV file with one row per mutant. Its comment lines say what
+the rows are and list the rows that have left the table, each with its
+reason.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Column
+     - Contents
+   * - ``id``
+     - two-digit number, never reused
+   * - ``unit``
+     - the unit whose file list holds the file
+   * - ``file``, ``line``
+     - the file and the line the row was drawn on
+   * - ``class``
+     - ``control`` or ``datapath``
+   * - ``operator``
+     - the operator that made the new text
+   * - ``old_text``, ``new_text``
+     - the line before and after the change, without indentation
+   * - ``test_target``
+     - the make target that must kill the mutant
+   * - ``context``
+     - the code line above the drawn line, used only when the old text occurs
+       more than once in the file
+   * - ``waiver``
+     - empty, or the reason why a surviving row is accepted
+
 ``scripts/mutants.py draw`` reads every unit's ``.f`` list, leaves out
 packages, bound checkers (``*_chk.sv``) and ``rtl/gen/``, and keeps the lines
 to which one of the operators below applies. Declarations, parameters,
-generate conditions, loop headers, assertions, system tasks and reset
-conditions (lines that name ``rst_n``) are not drawn. A line is control when
-it is an ``if`` or ``case`` condition or assigns a valid, ready, state,
-counter, pointer, enable or similar flag, and datapath otherwise. The
-draw shuffles the units and each unit's lines with ``shuf
---random-source`` on a seed file that the script writes, so the same RTL
-gives the same draw. It then takes one line per unit in turn until it has
-15 control and 15 datapath lines.
+generate conditions, loop headers, assertions, system tasks, reset conditions
+(lines that name ``rst_n``) and a non-blocking assignment behind an ``if`` on
+the same line are not drawn. A line is control when it is an ``if`` or
+``case`` condition or assigns a valid, ready, state, counter, pointer, enable
+or similar flag, and datapath otherwise. The draw shuffles the units and each
+unit's lines with ``shuf --random-source`` on a seed file that the script
+writes from the number of rows already present, so the same RTL gives the
+same draw. It then takes one line per unit in turn until each class has 15
+rows.
 
 Each line gets the first operator of this list that applies to it:
 
@@ -56,28 +88,43 @@ Each line gets the first operator of this list that applies to it:
    * - ``drop_not``
      - ``!x`` to ``x``
 
-The table columns are the id, unit, file, line, class, operator, old text,
-new text and test target. The table is committed before any run. A row
-leaves it only when its mutant does not build or its line is gone, and it is
-then removed by hand. A later ``draw`` never rewrites a row. It only adds
-rows to bring each class back to 15, with a seed that depends on the number
-of rows already present.
+The table is committed before any run. A row leaves it only when its mutant
+does not build or its line is gone, and it then moves to the comment list
+with its reason:
+
+.. code-block:: sh
+
+   python3 scripts/mutants.py retire --id 02 --reason "does not build: ..."
+
+A later draw never rewrites a row. It only adds rows to bring each class back
+to 15, and it never reuses an id.
 
 Running
 -------
 
-Run the draw and the mutants with:
+Run the table with:
 
 .. code-block:: sh
 
-   make mutants-draw
-   make mutants MUTANT_IDS="04 22" MUTANT_JOBS=3 MUTANT_TIMEOUT=1800
+   make mutants
+   make mutants MUTANT_IDS="04 22" MUTANT_JOBS=4 MUTANT_TIMEOUT=900
 
-``MUTANT_IDS`` defaults to ``all``. For each row the runner copies ``rtl/``,
-``dv/``, ``mk/``, ``scripts/`` and the ``Makefile`` into
+``MUTANT_IDS`` defaults to ``all``, ``MUTANT_JOBS`` to 4 and
+``MUTANT_TIMEOUT`` (seconds of wall-clock time for one run) to 900. The
+runner first finds every row's line in the source tree by its old text, so a
+line that has moved since the draw is still found. The old text must occur
+exactly once in the named file, or once among the lines below the row's
+context line. Otherwise the row is reported as ``line gone`` or
+``ambiguous`` and is not run.
+
+It then copies ``rtl/``, ``dv/``, ``mk/``, ``scripts/`` and the ``Makefile``
+once for each test target named by the chosen rows and runs that target on
+the unchanged copy (the baseline). For each row it makes another copy in
 ``build/mutants/<id>/``, changes the one line there and runs the row's test
-target with its build folder inside the copy. If the old text is no longer
-on that line, the row is reported as not applied. The results are:
+target with its build folder inside the copy. The runs share the machine in
+``MUTANT_JOBS`` slices of cores (pinned with ``taskset``), so that each
+Verilator build uses only its own slice. The baseline is submitted first
+and the rows queue behind it.
 
 .. list-table::
    :header-rows: 1
@@ -85,29 +132,96 @@ on that line, the row is reported as not applied. The results are:
    * - Result
      - Meaning
    * - killed
-     - the target failed with a failing case that is not a listed known
-       issue
+     - a case fails that passes in the baseline, including a watchdog case
    * - survived
      - the target passed
+   * - waived
+     - the target passed and the row carries a waiver
    * - no-result
      - a build or setup error, a wall-clock time-out, or a failure with no
-       failing case recorded
-   * - not applied
-     - the old text is no longer on its line
+       new failing case; none of these is a kill
+   * - line gone
+     - the old text is no longer in the file, so the row must leave the table
+   * - ambiguous
+     - the old text is on more than one line and the context does not pick one
 
-Only killed counts. The runner writes ``build/mutants/report.txt`` and
-``build/results/test-mutants.txt`` with ``PASS mutant_<id>`` for a killed
-mutant and ``FAIL mutant_<id>`` for every other row, including rows that
-have not been run yet. A survivor needs a new test or a proof of equivalence
-with eqy or mcy, and at most two can be waived, each with a written reason.
-The ``mutants`` target is not part of ``make test``.
+The runner prints the baseline result of every target, then every row with
+its result and run time, and the total time. It writes
+``build/mutants/report.txt`` and ``build/results/test-mutants.txt`` with a
+``PASS`` or ``FAIL`` line for each baseline target and each row. ``make
+mutants`` exits non-zero when a baseline target fails, a row survives
+without a waiver, or a row is ``no-result``, ``line gone`` or ``ambiguous``.
+At most two rows may carry a waiver, and the runner refuses a table with
+more. The ``mutants`` target is not part of ``make test``.
+
+Rows that needed work
+---------------------
+
+Row 02 changed ``if (update) state <= MAP_COUNT;`` into ``if (update) state <
+MAP_COUNT;``, a comparison where a statement must stand. It does not build,
+so it has left the table with that reason. The draw has since skipped a
+non-blocking assignment behind an ``if`` on the same line, and a top-up draw
+added row 31 to bring the control class back to 15.
+
+Row 03 (``done <= 1'b1`` to ``1'b0`` in ``sx_front_multiplier``) survived
+``test-front`` because the parameter calculator uses the multiplier's
+``busy`` and never its ``done``. Its killing test is now
+``test-front-multiplier`` (``dv/unit/front/sx_front_multiplier_tb.sv``), which
+checks the product, the one-cycle ``done`` pulse six cycles after ``busy``
+rises, and a watchdog on every product.
+
+Rows 05, 14, 19, 20 and 29 were drawn on lines that have since moved by one
+line. The runner finds them by their old text. Rows 12 and 15 have their old
+text on two lines of the file (the reset branch holds the same assignment),
+and their context line picks the drawn one.
 
 Results
 -------
 
-These results were measured with ``make mutants`` on the table as drawn,
-with ``MUTANT_JOBS=3``. The run had not finished every row when this was
-written, so rows without a result are listed as not run.
+The first full run of ``make mutants`` (``MUTANT_JOBS=4``, 900 s limit) took
+3,027 s in total while the machine ran other sessions' synthesis, layout and
+simulation jobs at a load average of 40 to 68 on its 8 cores, so the times
+below are not those of an idle machine. Every baseline target passed except
+``test-shift``, whose build and run did not finish within 900 s. Rows 06, 07,
+22 and 31 were therefore run again with ``MUTANT_IDS="06 07 22 31"`` and a
+2,700 s limit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Baseline target
+     - Result
+     - Time (s)
+   * - ``test-front``
+     - pass (35 cases)
+     - 199
+   * - ``test-front-multiplier``
+     - pass (5 cases)
+     - 50
+   * - ``test-harq``
+     - pass (23 cases, 4 listed known issues fail)
+     - 190
+   * - ``test-np``
+     - pass (35 cases)
+     - 372
+   * - ``test-online``
+     - pass (10 cases)
+     - 125
+   * - ``test-out``
+     - pass (13 cases)
+     - 107
+   * - ``test-raterec``
+     - pass (34 cases)
+     - 139
+   * - ``test-seq``
+     - pass (89 cases)
+     - 70
+   * - ``test-shift``
+     - no result, wall-clock time-out
+     - 902
+   * - ``test-store``
+     - pass (9 cases)
+     - 117
 
 .. list-table::
    :header-rows: 1
@@ -115,28 +229,38 @@ written, so rows without a result are listed as not run.
    * - Result
      - Rows
    * - killed
-     - 01 04 06 07 08 09 10 11 13 15 16 17 18 21 22 23 24 29
+     - 01 03 04 05 08 09 10 11 12 13 15 16 17 18 20 21 23 24 25 26 27 29
+   * - killed against a baseline that did not finish (run again)
+     - 07 22
+   * - waived, equivalent
+     - 28 31
    * - survived
-     - 03
-   * - no-result
-     - 02 (does not build), 12 (see below)
-   * - not applied
-     - 05 14 19 20
-   * - not run
-     - 25 26 27 28 30
+     - 14 19 30
+   * - no result, wall-clock time-out (run again)
+     - 06
 
-Row 02 changed the non-blocking assignment in ``if (update) state <=
-MAP_COUNT;`` into a comparison, which does not compile. The draw now skips
-a non-blocking assignment that follows an ``if`` on the same line, and row
-02 can leave the table because it does not build. Row 12 failed its test
-with a watchdog and several failing cases, but the runner of that run read
-``online_no_cases`` as a setup error. The runner has since been corrected,
-and row 12 must be run again to be counted. Rows 05, 14, 19 and 20 were not
-applied because their files changed after the draw and the old text moved
-to another line. Their lines are not gone, so they stay in the table until
-they are re-anchored.
+Rows 28 and 31 are equivalent and carry the two waivers, with the argument
+in their ``waiver`` column. In row 28, ``x > y ? x - y : 0`` and ``x >= y ?
+x - y : 0`` agree when x equals y. In row 31, the constant function
+``high_class`` returns 1 at ``level == LANE_BITS`` on both branches. Neither
+was proved with eqy: the run on ``sx_front_calc_cover`` finished its
+partition step but not its proofs within 15 minutes, and the run on
+``sx_shift_top`` did not finish reading and preparing the design.
 
-Every test target was not run on an unchanged copy first, so a kill relies
-on the unit test passing in the main tree. Row 03 (``done <= 1'b1`` to
-``1'b0`` in ``sx_front_multiplier``) survived ``test-front`` and needs a new
-test or a proof of equivalence.
+Rows 14, 19 and 30 change a reset value and survive:
+
+- Row 14 resets ``sweep.bank_waiting`` in ``sx_llr_store`` to 1, so the store
+  reports a waiting bank for one cycle after reset. A test that checks the
+  test engine's inputs in the first cycle after reset would kill it.
+- Row 19 resets ``read_bank_q`` in ``sx_llr_store`` to 1, which changes only
+  the read data shown before the first read after reset, a value that no
+  reader samples.
+- Row 30 resets ``pend_new`` in ``sx_harq_ctx`` to 1. The flag is read only
+  while its slot is pending, and it is written whenever the slot becomes
+  pending, so the reset value cannot be seen.
+
+Rows 19 and 30 look equivalent under the interface, but a combinational
+equivalence check would see row 19's different output in the first cycle,
+and row 30 needs an inductive proof. All three stay open in
+``dv/known_issues.txt`` until they get a test or a proof, so ``make
+mutants`` exits non-zero.
