@@ -631,7 +631,7 @@ inactive rows, and each remaining layer keeps its read and write orders.
 """
 
 
-def make_report(schedules, attempts, points, rom_bits):
+def make_report(schedules, attempts, points, rom_bits, two_runs=True):
     heading = f"{'':<16} BG  layers    E stalls cycles  target  gap  result"
     lines = [
         "Layer schedule report",
@@ -697,16 +697,20 @@ def make_report(schedules, attempts, points, rom_bits):
             lines.append(f"{'BG' + str(bg) + ' n=' + str(n):<10} {a[0]:>7.1f} {a[1]:>7.1f}")
     else:
         lines.append("Every order met the target on all its sets after the first search.")
-    lines += ["", "Sets that still miss after two attempts", ""]
+    searched = attempts is not None
+    lines += ["", "Sets that still miss after two attempts" if searched else "Sets that miss", ""]
     if missing:
         for (bg, active), (edges, period, goal, _) in sorted(missing.items()):
-            lines.append(f"BG{bg} rows {span_text(active)}: best {period} cycles against "
-                         f"{float(goal):.1f} (E = {edges})")
+            lines.append(f"BG{bg} rows {span_text(active)}: {'best ' if searched else ''}{period} "
+                         f"cycles against {float(goal):.1f} (E = {edges})")
     else:
         lines.append("None. Every set of the grid meets the target in the model.")
 
     # Every two-run set, for information
-    tasks = [(bg, last, schedules[bg][last + 1])
+    if not two_runs:
+        lines += ["", "Sets of two runs", "",
+                  "The sets of two runs were not evaluated in this run (--no-two-runs)."]
+    tasks = [] if not two_runs else [(bg, last, schedules[bg][last + 1])
              for bg in GRAPHS for last in range(ROWS_MIN + 1, max(schedules[bg]))]
     totals = {bg: [0, 0, (Fraction(-10**6), ())] for bg in GRAPHS}
     with multiprocessing.Pool(int(os.environ.get("SCHEDULE_JOBS", "4"))) as pool:
@@ -714,7 +718,7 @@ def make_report(schedules, attempts, points, rom_bits):
             totals[bg][0] += count
             totals[bg][1] += misses
             totals[bg][2] = max(totals[bg][2], worst, key=lambda w: (w[0], [-r for r in w[1]]))
-    lines += [
+    lines += [] if not two_runs else [
         "",
         "Sets of two runs",
         "",
@@ -724,7 +728,7 @@ def make_report(schedules, attempts, points, rom_bits):
         "",
         f"{'':<4} {'sets':>6} {'miss':>6}  {'worst excess':>12}  worst rows",
     ]
-    for bg in GRAPHS:
+    for bg in GRAPHS if two_runs else ():
         count, misses, (excess, active) = totals[bg]
         lines.append(f"BG{bg} {count:>6} {misses:>6}  {float(excess):>12.1f}  "
                      f"{span_text(active) if active else 'none'}")
@@ -764,7 +768,7 @@ def order_json(schedules):
     return "\n".join(lines) + "\n"
 
 
-def write_outputs(schedules, attempts, points, gen_dir, report_path, show=False):
+def write_outputs(schedules, attempts, points, gen_dir, report_path, show=False, two_runs=True):
     """Write the order package, its JSON copy and the report."""
     import gen_tables
 
@@ -776,7 +780,7 @@ def write_outputs(schedules, attempts, points, gen_dir, report_path, show=False)
     ):
         (gen_dir / name).write_text(text)
         log(f"wrote {gen_dir / name}")
-    report = make_report(schedules, attempts, points, rom_bits)
+    report = make_report(schedules, attempts, points, rom_bits, two_runs)
     report_path.parent.mkdir(parents=True, exist_ok=True)
     report_path.write_text(report)
     log(f"wrote {report_path}")
@@ -796,6 +800,8 @@ def main():
     parser.add_argument("--report", type=Path, default=ROOT / "doc" / "schedule_report.txt")
     parser.add_argument("--orders", type=Path,
                         help="report on the orders of this JSON copy instead of searching")
+    parser.add_argument("--no-two-runs", action="store_true",
+                        help="leave out the evaluation of every set of two runs")
     args = parser.parse_args()
     points = grid_sets()
     log(f"{len(points)} point and set pairs on the grid")
@@ -805,7 +811,7 @@ def main():
         attempts = None
     else:
         schedules, attempts = build_schedules(points)
-    write_outputs(schedules, attempts, points, args.gen, args.report)
+    write_outputs(schedules, attempts, points, args.gen, args.report, two_runs=not args.no_two_runs)
     return 0
 
 
