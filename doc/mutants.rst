@@ -180,11 +180,13 @@ Results
 
 The first full run of ``make mutants`` (``MUTANT_JOBS=4``, 900 s limit) took
 3,027 s in total while the machine ran other sessions' synthesis, layout and
-simulation jobs at a load average of 40 to 68 on its 8 cores, so the times
+simulation jobs at a load average of 40 to 73 on its 8 cores, so the times
 below are not those of an idle machine. Every baseline target passed except
-``test-shift``, whose build and run did not finish within 900 s. Rows 06, 07,
-22 and 31 were therefore run again with ``MUTANT_IDS="06 07 22 31"`` and a
-2,700 s limit.
+``test-shift``, whose build and run did not finish within 900 s, and row 06
+timed out. Both were run again with a 2,700 s limit: the ``test-shift``
+baseline then passed all 191 cases (about 27 minutes), and row 06 failed 30
+``test-raterec`` cases that pass in the baseline. Rows 07 and 22 were judged
+again against that baseline.
 
 .. list-table::
    :header-rows: 1
@@ -217,8 +219,8 @@ below are not those of an idle machine. Every baseline target passed except
      - pass (89 cases)
      - 70
    * - ``test-shift``
-     - no result, wall-clock time-out
-     - 902
+     - pass (191 cases), second run
+     - about 1,620
    * - ``test-store``
      - pass (9 cases)
      - 117
@@ -229,15 +231,16 @@ below are not those of an idle machine. Every baseline target passed except
    * - Result
      - Rows
    * - killed
-     - 01 03 04 05 08 09 10 11 12 13 15 16 17 18 20 21 23 24 25 26 27 29
-   * - killed against a baseline that did not finish (run again)
-     - 07 22
+     - 01 03 04 05 06 07 08 09 10 11 12 13 15 16 17 18 20 21 22 23 24 25 26
+       27 29
    * - waived, equivalent
      - 28 31
    * - survived
      - 14 19 30
-   * - no result, wall-clock time-out (run again)
-     - 06
+
+The run time of each row is in ``build/mutants/report.txt``. Under the load
+above, rows took 48 s (row 03) to 903 s, and 30 minutes for row 06 in the
+second run.
 
 Rows 28 and 31 are equivalent and carry the two waivers, with the argument
 in their ``waiver`` column. In row 28, ``x > y ? x - y : 0`` and ``x >= y ?
