@@ -152,7 +152,9 @@ its result and run time, and the total time. It writes
 mutants`` exits non-zero when a baseline target fails, a row survives
 without a waiver, or a row is ``no-result``, ``line gone`` or ``ambiguous``.
 At most two rows may carry a waiver, and the runner refuses a table with
-more. The ``mutants`` target is not part of ``make test``.
+more. ``make test`` runs the table as its target ``test-mutants``, whose
+``FAIL`` lines count like those of any other target, so a surviving row fails
+the run unless ``dv/known_issues.txt`` lists it.
 
 Rows that needed work
 ---------------------

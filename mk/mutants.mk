@@ -1,4 +1,6 @@
-# Mutant table of deliberate test bugs, run outside make test
+# Mutant table of deliberate test bugs
+
+TEST_TARGETS += test-mutants
 
 MUTANTS_BUILD  := $(BUILD)/mutants
 MUTANTS_TABLE  := dv/mutants/table.csv
@@ -6,7 +8,7 @@ MUTANT_IDS     ?= all
 MUTANT_JOBS    ?= 4
 MUTANT_TIMEOUT ?= 900
 
-.PHONY: mutants-draw mutants
+.PHONY: mutants-draw mutants test-mutants
 mutants-draw:
 	@mkdir -p $(MUTANTS_BUILD)
 	@$(PYTHON) scripts/mutants.py draw --table $(MUTANTS_TABLE) --build $(MUTANTS_BUILD)
@@ -17,3 +19,6 @@ mutants:
 	@$(PYTHON) scripts/mutants.py run --table $(MUTANTS_TABLE) --build $(MUTANTS_BUILD) \
 		--results $(RESULTS)/test-mutants.txt --ids "$(MUTANT_IDS)" \
 		--jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT)
+
+# Run the table as part of make test; survivors listed as known issues do not fail it
+test-mutants: mutants
