@@ -5,6 +5,7 @@ import argparse
 import concurrent.futures
 import pathlib
 import re
+import resource
 import shlex
 import subprocess
 import sys
@@ -50,6 +51,11 @@ def seed_of(plusargs):
     return "1"
 
 
+# A simulation stopped by an assertion would otherwise dump its whole image
+def no_core_dump():
+    resource.setrlimit(resource.RLIMIT_CORE, (0, 0))
+
+
 def run_one(sim, case, label, plusargs, logs, timeout):
     log = logs / (label.replace("/", "__") + ".log")
 
@@ -60,7 +66,8 @@ def run_one(sim, case, label, plusargs, logs, timeout):
                "+verilator+rand+reset+2", f"+verilator+seed+{seed_of(plusargs)}"]
     start = time.monotonic()
     try:
-        result = subprocess.run(command, capture_output=True, text=True, timeout=timeout)
+        result = subprocess.run(command, capture_output=True, text=True, timeout=timeout,
+                                preexec_fn=no_core_dump)
         output = result.stdout + result.stderr
         code = result.returncode
     except subprocess.TimeoutExpired as error:
@@ -126,12 +133,13 @@ def main():
     logs.mkdir(parents=True, exist_ok=True)
     results = []
 
-    # Generate each suite once
-    suites = {}
+    # Generate each suite once, several at a time
+    tests = read_tests(args.tests)
+    names = list(dict.fromkeys(suite for suite, _, _, _ in tests))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        suites = dict(zip(names, pool.map(lambda name: generate(args.generator, root, name), names)))
     runs = []
-    for suite, run, which, plusargs in read_tests(args.tests):
-        if suite not in suites:
-            suites[suite] = generate(args.generator, root, suite)
+    for suite, run, which, plusargs in tests:
         cases, error = suites[suite]
         if cases is None:
             results.append(f"FAIL {suite}/{run} case generation failed: {error}")
