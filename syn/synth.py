@@ -15,7 +15,7 @@ import units  # noqa: E402
 SYN_DIR = pathlib.Path(__file__).resolve().parent
 CLOCK_PS = 3000
 MEMORY_MAX_BITS = 4096
-TIME_LIMIT_S = 3600
+TIME_LIMIT_S = int(float(os.environ.get("SYN_TIME_LIMIT_H", "1")) * 3600)
 MEMORY_LIMIT_GB = float(os.environ.get("SYN_MEMORY_GB", "10"))
 LIB_GROUPS = ("AO", "INVBUF", "OA", "SEQ", "SIMPLE")
 MACROS = ("fakeregfile_128x64", "fakeram7_64x256")

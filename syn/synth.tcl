@@ -15,8 +15,23 @@ read_slang -D SYNTHESIS -D SX_ASAP7_MACROS --ignore-assertions --top $top \
   {*}$::env(SX_SOURCES)
 hierarchy -check -top $top
 
-# Elaborate and check for latches
-synth -flatten -top $top -run :fine
+# Elaborate and check for latches. The coarse steps of synth run here without
+# its check and share passes, which did not finish in 20 minutes on the full
+# core and the node-processor array. The mapped netlist is checked at the end.
+yosys proc
+flatten
+opt_expr
+opt_clean
+opt -nodffe -nosdff
+fsm
+opt
+wreduce
+peepopt
+opt_clean
+alumacc
+opt
+memory -nomap
+opt_clean
 tee -o $out/latches.rpt select -count t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
 select -clear
 select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
