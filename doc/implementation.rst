@@ -91,13 +91,21 @@ Run::
 
 Each unit runs as its own make job, so ``-j2`` builds two units at a time.
 For every unit, Yosys reads the whole file list with ``read_slang`` and
-``-D SX_ASAP7_MACROS``, flattens the design, maps flops and logic to the RVT
-cells of the slow corner (SS) with the flow's ABC script at a 3,000 ps target,
-and leaves the macros as black boxes. OpenSTA then times the netlist with the
-same SDC at the slow corner, without wires. ``rst_n`` is left out of this
-estimate only, because the reset is not buffered before placement. Each Yosys
-and OpenSTA run is limited to one hour and to ``SYN_MEMORY_GB`` of memory (10
-by default).
+``-D SX_ASAP7_MACROS`` and flattens the design. It then runs the coarse steps
+of its ``synth`` script without the ``check`` and ``share`` passes, because
+these did not finish within 20 minutes on the full core and on the
+node-processor array. The mapped netlist is checked instead (``check -assert
+-mapped``). Flops and logic are mapped to the RVT cells of the slow corner
+(SS) with the flow's ABC script at a 3,000 ps target, and the macros are left
+as black boxes. OpenSTA then times the netlist with the same SDC at the slow
+corner, without wires. ``rst_n`` is left out of this estimate only, because
+the reset is not buffered before placement.
+
+Each Yosys and OpenSTA run is limited to ``SYN_TIME_LIMIT_H`` hours (1 by
+default) and to ``SYN_MEMORY_GB`` of memory (10 by default). The full core
+needs more of both, and on a shared machine it should run alone::
+
+   make synth UNITS=sx_ldpc_inline SYN_MEMORY_GB=12 SYN_TIME_LIMIT_H=2
 
 The reports of a unit are written to ``build/syn/<unit>/``:
 
@@ -179,12 +187,13 @@ Results
 Synthesis
 ~~~~~~~~~
 
-The figures below were measured by ``make -j2 synth`` on the file list as it
-stood when the run started. Cells, flops and area are those of the mapped
-netlist, with the macros counted in the area. The worst path is the one with
-the least slack, with its arrival time including the 1,200 ps input delay
-where it starts at a port. The register-to-register slack leaves the ports
-out.
+The table gives the figures of each unit and the make target that measured
+them. Cells, flops and area are those of the mapped netlist, with the macros
+counted in the area. The worst path is the one with the least slack, with
+its arrival time including the 1,200 ps input delay where it starts at a
+port. The register slack is that of the worst register-to-register path.
+The earlier run (``make -j2 synth`` before the ``check`` and ``share``
+passes were dropped) used the file list of that time.
 
 .. list-table::
    :header-rows: 1
@@ -193,96 +202,220 @@ out.
      - Cells
      - Flops
      - Macros
-     - ROM bits
      - Area (µm²)
-     - Worst path arrival (ps)
      - Worst slack (ps)
      - Register slack (ps)
+     - Measured by
+   * - ``sx_job_front``
+     - @FRONT@
    * - ``sx_llr_intake``
      - 73,082
      - 11,934
      - 0
-     - 0
      - 9,930
-     - 369.3
      - 1,430.7
      - 2,021.3
+     - earlier ``make -j2 synth``
    * - ``sx_rate_recovery``
      - 63,698
      - 7,472
      - 64
-     - 0
      - 25,686
-     - 1,016.4
      - 783.6
      - 1,859.0
+     - earlier ``make -j2 synth``
+   * - ``sx_harq_combiner``
+     - @HARQ@
    * - ``sx_llr_store``
-     - 95,540
-     - 7,685
+     - 87,283
+     - 7,674
      - 252
-     - 0
-     - 79,830
-     - 9,363.6
-     - -6,413.6
-     - -3,031.2
+     - 79,162
+     - -8,874.8
+     - -3,618.5
+     - ``make synth UNITS=sx_llr_store``
    * - ``sx_seq_top``
      - 56,816
      - 5,692
      - 0
-     - 204,832
      - 6,850
-     - 1,417.8
      - 382.2
      - 2,189.8
+     - earlier ``make -j2 synth``
    * - ``sx_shift_top``
      - 284,242
      - 21,065
      - 0
-     - 0
      - 34,094
-     - 1,878.5
      - 1,102.1
      - 2,308.5
+     - earlier ``make -j2 synth``
+   * - ``sx_np_top``
+     - not finished
+     -
+     -
+     -
+     -
+     -
+     - ``make synth UNITS=sx_np_top``
+   * - ``sx_crc_output``
+     - 64,512
+     - 8,654
+     - 4
+     - 9,438
+     - 932.3
+     - 1,955.3
+     - ``make synth UNITS=sx_crc_output``
    * - ``sx_online_test``
      - 8,250
      - 1,007
      - 0
-     - 22,144
      - 1,055
-     - 1,613.6
      - 1,367.3
      - 2,367.6
+     - earlier ``make synth UNITS=sx_online_test``
+   * - ``sx_ldpc_inline`` (full core)
+     - not finished
+     -
+     -
+     -
+     -
+     -
+     - ``make synth UNITS=sx_ldpc_inline SYN_MEMORY_GB=12 SYN_TIME_LIMIT_H=2``
 
-``sx_online_test`` was measured by ``make synth UNITS=sx_online_test``
-before the full run reached it. These units did not pass:
+The full core and the node-processor array did not finish on the shared
+machine of this run, so the full-size design has not been synthesized or
+timed:
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Result
-   * - ``sx_job_front``, ``sx_np_top``, ``sx_ldpc_inline``
-     - fail in ``read_slang``. With ``SX_ASAP7_MACROS`` defined,
-       ``sx_ram_1r1w`` selects bits 6 to 0 of an address that is narrower
-       than 7 bits when an array over 4,096 bits has fewer than 128 words
-       (the job record RAM of the front end has 32 words, the Q RAM 64), and
-       ``sx_ram_1rw`` does the same below 64 words. The wrappers must widen
-       the address to the tile's address width.
-   * - ``sx_harq_combiner``
-     - synthesized in 45 minutes to 178,628 cells, 27,803 flops and 36
-       macros (33,493 µm²), with a worst slack of -421.9 ps on a path from
-       ``ctx_slot`` to ``ctx_ready`` through the unit (2,221.9 ps against
-       1,800 ps). It failed the memory check on a one-word array of 6,144
-       bits (``u_stage.stage_q``). The check now treats a one-word array as
-       a register, and the unit has not been run again since.
-   * - ``sx_crc_output``
-     - still running when this table was written
+     - Run
+   * - ``sx_ldpc_inline``
+     - Stopped after 39 minutes, still in Yosys's coarse optimization, at a
+       peak of 2.5 GB, because its mapping could not finish in the time left.
+       An earlier run spent about 20 minutes in the ``check`` pass without
+       finishing it.
+   * - ``sx_np_top``
+     - One run was ended by the machine's out-of-memory handling at 4.8 GB
+       after 34 minutes. The next was stopped after 57 minutes, still in
+       Yosys's fine optimization, at a peak of 4.8 GB. An earlier run was
+       stopped after about 16 minutes in the ``share`` pass.
 
 The slack figures are an estimate before placement. ABC buffers the nets it
 maps, but a net that fans out to macro pins or to many ports is left with its
-single driver, so a unit with many macro tiles (``sx_llr_store``) shows paths
-of several nanoseconds through one inverter. The layout flow buffers these
-nets, so only the layout slack is a timing result.
+single driver. The layout flow buffers such nets, so only the layout slack is
+a timing result. A net that drives hundreds of macro pins must still be
+fixed in the RTL, because its buffer tree spans the whole macro field.
+
+Failing paths
+~~~~~~~~~~~~~
+
+These paths fail the estimate. Levels count the cells on the path.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Start and end
+     - Slack (ps)
+     - Levels
+     - Fix
+   * - ``sx_llr_store``
+     - from ``readout_rd_en`` through the read-address select of the store to
+       ``rd_written`` of bank 0. One inverter drives ``rd_addr[4]`` to 252
+       ``raddr_in`` pins and 4 gates.
+     - -8,874.8 (-6,424.5 at ``raddr_in``, -475.2 at ``ren_in``)
+     - 11
+     - Register the read address and enable in the bank, one copy for each
+       group of 16 macros, from their values of the cycle before. The
+       sequencer and the readout must then send the read a cycle early (the
+       inputs of their read registers), and the store must form each bank's
+       enable from the next state of its bank select, so the read latency
+       does not change. Not made yet.
+   * - ``sx_llr_store``
+     - from ``load_bank`` through the write-address select of the store to
+       ``written[82]`` of bank 0. One inverter drives ``bank_wr_addr[0]`` to
+       126 ``waddr_in`` pins and 8 gates.
+     - -3,618.5 (-2,379.9 at ``waddr_in``, -336.6 at ``wen_in``)
+     - 10
+     - The same for the write address and enable, from the store's load
+       column register and the array's write register a cycle early. Not
+       made yet.
+
+Size against function
+~~~~~~~~~~~~~~~~~~~~~
+
+The shift network and the node-processor array hold most of the decoder's
+logic. Their operators were counted in the RTL and compared with what the
+function needs. The shift network's cell count is that of the earlier run
+in the table above.
+
+The shift network rotates within Z, which a single log shifter cannot do, so
+it forms a rotation up by s and one down by Z - s and merges them per lane.
+Each of the two networks has 9 levels, and each level of a lane bit is a
+select between the bit and a source that is the near lane, the lane one
+group further (past a disabled group) or zero. The function therefore needs
+2 × 9 × 4,000 = 72,000 such selects and 4,000 merge muxes, and the two stage
+cuts hold both networks, so a lane has 50 flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Shift network
+     - Needed
+     - Built
+   * - level selects (three sources and the bit)
+     - 72,000
+     - 72,000
+   * - flops
+     - 20,000 and the select registers
+     - 21,065
+   * - logic cells
+     - about 72,000 AO222-class cells and the select decode
+     - 263,177, about 3.5 for each select or merge mux
+
+The structure matches the function, so the excess lies in the mapping. The
+netlist has about 3.5 cells for each select, where one AO222 with a decoded
+select would do, although the worst path has 1,102 ps of slack. Which cells
+make up the excess was not measured, because the unit was not run again.
+
+Each node-processor lane needs, for the layered min-sum update, one adder
+for Q = P - R_old, one for P = Q + R_new, one offset subtraction, the two
+comparisons that keep min1 and min2, and the check state of the three layers
+in flight. The lane in ``rtl/np/sx_np_lane.sv`` builds more than that:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Per lane
+     - Needed
+     - Built
+   * - 11-bit adders
+     - 2
+     - 7
+   * - offset subtractions with the clip at 63
+     - 1
+     - 3
+   * - saturations to 10 bits
+     - 2
+     - 4
+   * - index comparisons
+     - 2
+     - 3
+   * - flops
+     - about 90 (57 of check state, column, Q and result)
+     - 141
+
+The sign of the old message reaches the lane one cycle after the column, so
+the lane forms Q for both signs and the negation of each (four adders, two
+message units and 32 more flops), and it forms the first column of a layer
+in one step from the fresh state (two more adders and a third message unit),
+keeping 18 flops of old state and 11 of the last Q besides. Over 400 lanes
+this is about 2,000 adders and 20,000 flops. Reading the sign store and the
+check store one cycle earlier, so that the old message arrives with the
+column, would remove both duplicates without a change in latency.
 
 Layout
 ~~~~~~
@@ -322,9 +455,11 @@ These checks of the layout were not run or have no result:
 - No unit has passed ``make pnr``. Routing completion, router DRC and the
   setup and hold slack at the WC and BC corners have not been measured on any
   unit, so the clock target has not been met on a layout.
-- ``sx_job_front``, ``sx_np_top`` and ``sx_ldpc_inline`` do not synthesize
-  with the macros, so the full-size design has not been synthesized or
-  timed.
+- The full core (``sx_ldpc_inline``) and the node-processor array
+  (``sx_np_top``) have not finished synthesis, so the full-size design has
+  not been synthesized or timed (see above).
+- The LLR store fails the estimate on its macro address nets, and the fix
+  has not been made.
 - The synthesized netlist has not been simulated in Icarus from X, and no
   top-level test has run on it. The platform's Verilog model of
   ``fakeregfile_128x64`` has the ports of a single-port RAM (``addr_in``,
