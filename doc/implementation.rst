@@ -207,7 +207,13 @@ passes were dropped) used the file list of that time.
      - Register slack (ps)
      - Measured by
    * - ``sx_job_front``
-     - @FRONT@
+     - not finished
+     -
+     -
+     -
+     -
+     -
+     - ``make synth UNITS=sx_job_front``
    * - ``sx_llr_intake``
      - 73,082
      - 11,934
@@ -225,7 +231,13 @@ passes were dropped) used the file list of that time.
      - 1,859.0
      - earlier ``make -j2 synth``
    * - ``sx_harq_combiner``
-     - @HARQ@
+     - 178,628
+     - 27,803
+     - 36
+     - 33,493
+     - -421.9
+     - not reported
+     - earlier ``make -j2 synth``, failed its memory check since changed
    * - ``sx_llr_store``
      - 87,283
      - 7,674
@@ -339,10 +351,18 @@ These paths fail the estimate. Levels count the cells on the path.
        ``written[82]`` of bank 0. One inverter drives ``bank_wr_addr[0]`` to
        126 ``waddr_in`` pins and 8 gates.
      - -3,618.5 (-2,379.9 at ``waddr_in``, -336.6 at ``wen_in``)
-     - 10
+     - 8
      - The same for the write address and enable, from the store's load
        column register and the array's write register a cycle early. Not
        made yet.
+   * - ``sx_harq_combiner``
+     - from the input ``ctx_slot`` through the context table to the output
+       ``ctx_ready``, in the earlier run
+     - -421.9 (2,221.9 ps against 1,800 ps)
+     - not recorded
+     - Take the request into a register and answer ``ctx_ready`` from the
+       state of that register alone, so the ready no longer depends on the
+       slot lookup in the same cycle.
 
 Size against function
 ~~~~~~~~~~~~~~~~~~~~~
