@@ -207,13 +207,13 @@ passes were dropped) used the file list of that time.
      - Register slack (ps)
      - Measured by
    * - ``sx_job_front``
-     - not finished
-     -
-     -
-     -
-     -
-     -
-     - ``make synth UNITS=sx_job_front``
+     - 101,039
+     - 16,550
+     - 6
+     - 15,319
+     - 376.0
+     - 1,911.6
+     - ``make synth UNITS=sx_job_front``, failed its memory check
    * - ``sx_llr_intake``
      - 73,082
      - 11,934
@@ -294,6 +294,12 @@ passes were dropped) used the file list of that time.
      -
      -
      - ``make synth UNITS=sx_ldpc_inline SYN_MEMORY_GB=12 SYN_TIME_LIMIT_H=2``
+
+The job front end synthesized but failed the memory check, because it keeps
+the code-block CRC bitmap of its 32 jobs (``u_status.cb_ok``, 32 × 160 bits,
+5,120 bits) in flops, not behind a RAM wrapper. Its worst path runs from the
+input ``cfg_failed_groups[10]`` to the output ``apb_prdata[10]`` through 5
+cells.
 
 The full core and the node-processor array did not finish on the shared
 machine of this run, so the full-size design has not been synthesized or
