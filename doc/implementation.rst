@@ -231,13 +231,13 @@ passes were dropped) used the file list of that time.
      - 1,859.0
      - earlier ``make -j2 synth``
    * - ``sx_harq_combiner``
-     - 178,628
+     - 177,421
      - 27,803
      - 36
-     - 33,493
-     - -421.9
-     - not reported
-     - earlier ``make -j2 synth``, failed its memory check since changed
+     - 33,420
+     - -578.0
+     - 1,347.9
+     - ``make synth UNITS=sx_harq_combiner``
    * - ``sx_llr_store``
      - 87,283
      - 7,674
@@ -362,10 +362,10 @@ These paths fail the estimate. Levels count the cells on the path.
        column register and the array's write register a cycle early. Not
        made yet.
    * - ``sx_harq_combiner``
-     - from the input ``ctx_slot`` through the context table to the output
-       ``ctx_ready``, in the earlier run
-     - -421.9 (2,221.9 ps against 1,800 ps)
-     - not recorded
+     - from the input ``ctx_slot[0]`` through the context table to the
+       output ``ctx_ready``
+     - -578.0 (2,378.0 ps against 1,800 ps)
+     - 23
      - Take the request into a register and answer ``ctx_ready`` from the
        state of that register alone, so the ready no longer depends on the
        slot lookup in the same cycle.
