@@ -434,9 +434,7 @@ of code block r are taken from the stored coverage and code block r's own
 transmission. A job's first read of a slot is issued only after every earlier write to that
 slot has its write response, counting each write burst from the moment its
 slot buffer is reserved. Because writes use one ID, their responses return in
-issue order. A job that reads in place a pending half that saw a write error
-reports the write error as well. The order of the reads and writes of different
-slots is free.
+issue order. The order of the reads and writes of different slots is free.
 
 Soft-buffer errors stay with their job and never abort an epoch. An SLVERR or
 DECERR on a read makes every stored value of that burst zero (an erasure),
@@ -449,6 +447,22 @@ pending half saw a write error does not flip. If a new-data job wrote into
 that pending half, the slot is emptied instead (no committed half, no
 coverage), so that a later retransmission does not combine with an older
 transport block.
+
+A retransmission that reads in place a pending half that saw a write error
+does not use that half, because a burst whose write failed holds unknown
+data. The error is taken as it stands when the job's first read could issue,
+after every earlier write to the slot has its write response. The job then
+issues no read of the slot and takes every stored value as zero. Everything
+else follows the rules above as if the reads had returned zero: the job
+writes the span of the half from its own recovered values (zero at positions
+that only the stored coverage reached, +127 at fillers), the half records the
+union of the stored coverage and the job's own, and the active rows include
+the stored coverage. The job sets the write-error flag in its status, and its
+trailer carries it. The half keeps its error, so the slot does not flip at
+commit, and it is emptied at commit if a new-data job wrote into the half.
+Later jobs of the epoch that read the half in place do the same. A new-data
+job that writes a pending half in place reports only the errors of its own
+writes.
 
 Decoding
 --------

@@ -36,6 +36,8 @@ module sx_harq_combiner
   col_mask_t                         cov_wr_data;
   logic                              ctx_wr_err_valid;
   slot_t                             ctx_wr_err_slot;
+  slot_t                             ctx_flag_slot;
+  logic                              ctx_flag_wr_err;
 
   // Plans
   logic                              plan_in_valid;
@@ -109,7 +111,9 @@ module sx_harq_combiner
       .cov_wr_half (cov_wr_half),
       .cov_wr_data (cov_wr_data),
       .wr_err_valid(ctx_wr_err_valid),
-      .wr_err_slot (ctx_wr_err_slot)
+      .wr_err_slot (ctx_wr_err_slot),
+      .flag_slot   (ctx_flag_slot),
+      .flag_wr_err (ctx_flag_wr_err)
   );
 
   sx_harq_plan u_plan (
@@ -177,7 +181,9 @@ module sx_harq_combiner
       .drain           (drain),
       .status          (status),
       .ctx_wr_err_valid(ctx_wr_err_valid),
-      .ctx_wr_err_slot (ctx_wr_err_slot)
+      .ctx_wr_err_slot (ctx_wr_err_slot),
+      .ctx_flag_slot   (ctx_flag_slot),
+      .ctx_flag_wr_err (ctx_flag_wr_err)
   );
 
   sx_harq_pass u_pass (

@@ -27,15 +27,20 @@ module sx_harq_ctx
 
     // Write error on the pending half of a slot
     input logic  wr_err_valid,
-    input slot_t wr_err_slot
+    input slot_t wr_err_slot,
+
+    // Pending half of a slot that saw a write error
+    input  slot_t flag_slot,
+    output logic  flag_wr_err
 );
 
   localparam int PARAM_W = 1 + ZC_W + CB_W;
   localparam int SNAP_DEPTH = 8;
   localparam int SNAP_COUNT_W = $clog2(SNAP_DEPTH + 1);
 
-  typedef enum logic {
+  typedef enum logic [1:0] {
     START_IDLE,
+    START_CHECK,
     START_ANSWER
   } start_state_e;
 
@@ -63,16 +68,17 @@ module sx_harq_ctx
   logic                            apply_abort;
   epoch_t                          apply_epoch;
 
-  // Lookup of the requesting slot
+  // Lookup of the requesting slot, registered in the cycle after the request
   logic                            slot_committed_valid;
   logic                            slot_committed_half;
   logic                            slot_pending;
-  epoch_t                          slot_pend_epoch;
+  logic                            slot_blocked;
   logic                            idle_half;
   logic                            reads;
   logic                            read_half;
   logic                            blocked;
   logic                            mismatch;
+  logic                            stale;
   logic                            accept;
   logic                            start;
   half_param_t                     param_rd             [    2];
@@ -95,20 +101,35 @@ module sx_harq_ctx
 
   assign live = rst_n && live_q;
 
-  // Look up the slot
-  assign slot_committed_valid = committed_valid[ctx.slot];
-  assign slot_committed_half = committed_half[ctx.slot];
-  assign slot_pending = pending[ctx.slot];
-  assign slot_pend_epoch = pend_epoch[ctx.slot];
-  assign idle_half = slot_committed_valid ? !slot_committed_half : 1'b0;
+  // Look up the slot. The flags are registered in the request cycle and the
+  // parameter check in the next, so that ready leaves from flops only.
+  always_ff @(posedge clk) begin
+    if (start_state == START_IDLE) begin
+      slot_committed_valid <= committed_valid[ctx.slot];
+      slot_committed_half  <= committed_half[ctx.slot];
+      slot_pending         <= pending[ctx.slot];
+      slot_blocked         <= pending[ctx.slot] && (pend_epoch[ctx.slot] != ctx.epoch);
+    end
+  end
 
+  assign idle_half = slot_committed_valid ? !slot_committed_half : 1'b0;
   assign reads = !ctx.new_data && (slot_pending || slot_committed_valid);
   assign read_half = slot_pending ? idle_half : slot_committed_half;
   assign read_param = param_rd[read_half];
   assign job_param = '{bg: ctx.bg, zc: ctx.zc, c: ctx.c};
 
-  assign blocked = slot_pending && (slot_pend_epoch != ctx.epoch);
-  assign mismatch = !blocked && reads && (read_param != job_param);
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      blocked  <= 1'b0;
+      mismatch <= 1'b0;
+    end else if (start_state == START_CHECK) begin
+      blocked  <= slot_blocked;
+      mismatch <= !slot_blocked && reads && (read_param != job_param);
+    end
+  end
+
+  // A commit or abort applied during the lookup makes it stale, so look again
+  assign stale = apply_valid;
 
   // Answer the start request
   assign ctx.ready = live && (start_state == START_ANSWER) && !apply_valid &&
@@ -124,12 +145,15 @@ module sx_harq_ctx
     end else begin
       case (start_state)
         START_IDLE: begin
-          if (ctx.valid && live) begin
-            start_state <= START_ANSWER;
+          if (ctx.valid && live && !stale) begin
+            start_state <= START_CHECK;
           end
         end
+        START_CHECK: begin
+          start_state <= stale ? START_IDLE : START_ANSWER;
+        end
         default: begin
-          if (accept) begin
+          if (accept || stale) begin
             start_state <= START_IDLE;
           end
         end
@@ -148,7 +172,7 @@ module sx_harq_ctx
         .WIDTH(PARAM_W)
     ) u_param_ram (
         .clk    (clk),
-        .rd_en  (ctx.valid && (start_state == START_IDLE)),
+        .rd_en  (start_state == START_IDLE),
         .rd_addr(ctx.slot),
         .rd_data(rd_word),
         .wr_en  (param_wr && (idle_half == 1'(half))),
@@ -179,7 +203,8 @@ module sx_harq_ctx
           slot: ctx.slot,
           reads: reads,
           read_half: read_half,
-          write_half: idle_half
+          write_half: idle_half,
+          in_place: reads && slot_pending
       };
 
   sx_fifo #(
@@ -196,6 +221,9 @@ module sx_harq_ctx
       .out_data (snap),
       .count    (unused_snap_count)
   );
+
+  // Report a write error of the pending half
+  assign flag_wr_err = pending[flag_slot] && pend_wr_err[flag_slot];
 
   // Take commit and abort
   assign commit.ready = live && !apply_valid;

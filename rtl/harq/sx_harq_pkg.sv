@@ -37,6 +37,7 @@ package sx_harq_pkg;
     logic    reads;
     logic    read_half;
     logic    write_half;
+    logic    in_place;
   } ctx_snap_t;
 
   // Plan of a job for the read and write walk
@@ -51,6 +52,7 @@ package sx_harq_pkg;
     logic [AXI_ADDR_W-1:BURST_SHIFT] rd_base;
     logic [AXI_ADDR_W-1:BURST_SHIFT] wr_base;
     logic [4:0]                      cb_shift;
+    logic                            in_place;
   } walk_plan_t;
 
   // Plan of a job for the combine pass
@@ -122,5 +124,18 @@ package sx_harq_pkg;
     stage_meta_t meta;
     beat_t       data;
   } stage_beat_t;
+
+  // Rotate toward lane 0 in log2(lanes) stages: lane l takes lane l + amount.
+  // An indexed part-select per lane would build a full mux for every lane.
+  function automatic beat_t rotate_lanes(beat_t data, logic [BEAT_SHIFT-1:0] amount);
+    beat_t stage;
+    stage = data;
+    for (int bit_index = 0; bit_index < BEAT_SHIFT; bit_index++) begin
+      if (amount[bit_index]) begin
+        stage = beat_t'({stage, stage} >> (LLR_W << bit_index));
+      end
+    end
+    return stage;
+  endfunction
 
 endpackage

@@ -224,6 +224,7 @@ module sx_harq_plan
           walk_work.track <= track_index;
           walk_work.c <= in_job.c;
           walk_work.cb_shift <= cb_shift;
+          walk_work.in_place <= in_snap.in_place;
           pass_work.ncb <= in_job.ncb;
           stage_work.handle <= in_job.handle;
           stage_work.bg <= in_job.desc.bg;

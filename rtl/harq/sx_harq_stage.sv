@@ -251,11 +251,7 @@ module sx_harq_stage
 
     // Rotate so that lane l takes beat position l + offset
     assign shift = s1_off[p][5:0];
-    always_comb begin
-      for (int j = 0; j < LLR_BEAT; j++) begin
-        rotated[j] = s1_data[6'(j)+shift];
-      end
-    end
+    assign rotated = rotate_lanes(s1_data, shift);
 
     // Window of lanes the beat reaches, as a group and a lane within it
     assign first = 6'(-s1_off[p]);

@@ -45,7 +45,11 @@ module sx_sb_dma
            sx_drain_if.reporter  drain,
            sx_status_if.reporter status,
     output logic                 ctx_wr_err_valid,
-    output slot_t                ctx_wr_err_slot
+    output slot_t                ctx_wr_err_slot,
+
+    // Write error flag of the pending half a job reads in place
+    output slot_t ctx_flag_slot,
+    input  logic  ctx_flag_wr_err
 );
 
   localparam int SLOTS_BUF = SB_SLOT_BUFFERS;
@@ -62,6 +66,7 @@ module sx_sb_dma
 
   typedef enum logic [2:0] {
     WALK_IDLE,
+    WALK_GATE,
     WALK_SHIFT,
     WALK_ADD_LOW,
     WALK_ADD_HIGH,
@@ -109,6 +114,10 @@ module sx_sb_dma
   logic                                 burst_found;
   logic                                 cb_done;
   logic                                 gate_open;
+  logic                                 gate_pass;
+  logic                                 inherit;
+  logic                                 inherit_push;
+  logic                                 erase;
   logic                                 id_free;
   logic        [          AXI_ID_W-1:0] id_pick;
   item_t                                item;
@@ -162,6 +171,7 @@ module sx_sb_dma
   logic        [     EVENT_COUNT_W-1:0] rd_evt_count;
   logic                                 unused_rd_evt_in_ready;
   logic                                 wr_evt_push;
+  logic                                 wr_evt_b_push;
   logic                                 wr_evt_valid;
   logic                                 wr_evt_pop;
   logic                                 wr_evt_in_ready;
@@ -236,6 +246,9 @@ module sx_sb_dma
       if (b_fire && b_err) begin
         trk_wr_err[trk_head] <= 1'b1;
       end
+      if (inherit_push) begin
+        trk_wr_err[plan.track] <= 1'b1;
+      end
 
       // Drain the oldest job
       if (trk_drain) begin
@@ -293,7 +306,7 @@ module sx_sb_dma
     item.track = plan.track;
     item.r = walk_r;
     item.burst = burst;
-    item.rd = plan.rd[burst];
+    item.rd = plan.rd[burst] && !erase;
     item.wr = plan.wr[burst];
     if (bank_left >= pos_t'(BURST_BEATS * LLR_BEAT)) begin
       item.bank_beats = (BEAT_W + 1)'(BURST_BEATS);
@@ -361,8 +374,13 @@ module sx_sb_dma
       case (walk_state)
         WALK_IDLE: begin
           if (plan_valid[walk_plan] && !walked[walk_plan] && live) begin
-            walk_state <= WALK_SHIFT;
+            walk_state <= WALK_GATE;
             walk_r <= '0;
+          end
+        end
+        WALK_GATE: begin
+          if (gate_pass) begin
+            walk_state <= WALK_SHIFT;
           end
         end
         WALK_SHIFT: walk_state <= WALK_ADD_LOW;
@@ -389,6 +407,24 @@ module sx_sb_dma
           end
         end
       endcase
+    end
+  end
+
+  // A job that reads a pending half in place waits for the earlier writes to
+  // that half. If one of them failed, the stored values are not trusted: the
+  // job reads nothing and reports the write error itself.
+  assign ctx_flag_slot = plan.slot;
+  assign inherit = plan.in_place && ctx_flag_wr_err;
+  assign inherit_push = (walk_state == WALK_GATE) && gate_open && inherit &&
+      !wr_evt_b_push && wr_evt_in_ready;
+  assign gate_pass = (walk_state == WALK_GATE) &&
+      (!plan.in_place || (gate_open && (!inherit || inherit_push)));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      erase <= 1'b0;
+    end else if (gate_pass) begin
+      erase <= inherit;
     end
   end
 
@@ -582,8 +618,9 @@ module sx_sb_dma
 
   assign rd_evt_push = r_valid && r_err && !trk_rd_err[r_track];
   assign rd_evt_in = trk_handle[r_track];
-  assign wr_evt_push = b_fire && b_err && !trk_wr_err[trk_head];
-  assign wr_evt_in = trk_handle[trk_head];
+  assign wr_evt_b_push = b_fire && b_err && !trk_wr_err[trk_head];
+  assign wr_evt_push = wr_evt_b_push || inherit_push;
+  assign wr_evt_in = wr_evt_b_push ? trk_handle[trk_head] : trk_handle[plan.track];
 
   sx_fifo #(
       .WIDTH($bits(handle_t)),

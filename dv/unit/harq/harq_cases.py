@@ -326,6 +326,35 @@ def cases():
     s.commit(2)
     out.append(s)
 
+    # A write error on a retransmission, then a second retransmission in place
+    # in the same epoch: it reads nothing, reports the error, and the slot keeps
+    # its committed half, which the next epoch combines with
+    s = Scenario("write_error_in_place_retx", 26)
+    s.job(desc(3000, 1, 7000, rv=0, new_data=1, slot=22), 0)
+    s.commit(0)
+    s.wr_error(s.layout.addr(22, 1, 0, 1))
+    s.job(desc(3000, 1, 7000, rv=2, new_data=0, slot=22), 1)
+    s.job(desc(3000, 1, 5000, rv=3, new_data=0, slot=22), 1)
+    s.job(desc(3000, 1, 6000, rv=1, new_data=0, slot=22), 1)
+    s.commit(1)
+    s.job(desc(3000, 1, 7000, rv=1, new_data=0, slot=22), 2)
+    s.commit(2)
+    out.append(s)
+
+    # A write error on new data, then its retransmission in place: it reads
+    # nothing and reports the error, and commit empties the slot
+    s = Scenario("write_error_in_place_new_data", 27)
+    s.job(desc(12000, 0, 30000, rv=0, new_data=1, slot=23), 0)
+    s.commit(0)
+    s.wr_error(s.layout.addr(23, 1, 1, 2))
+    s.job(desc(12000, 0, 30000, rv=0, new_data=1, slot=23), 1)
+    s.job(desc(2000, 1, 5000, rv=0, new_data=1, slot=24), 1)
+    s.job(desc(12000, 0, 26000, rv=2, new_data=0, slot=23), 1)
+    s.commit(1)
+    s.job(desc(12000, 0, 30000, rv=3, new_data=0, slot=23), 2)
+    s.commit(2)
+    out.append(s)
+
     # Retransmissions whose graph, lifting size or C differ from the stored half
     s = Scenario("harq_mismatch", 20)
     s.job(desc(3000, 1, 7000, rv=0, new_data=1, slot=30), 0)

@@ -273,6 +273,7 @@ class Model:
         params = (job["bg"], job["zc"], job["c"])
         if reads and s.params[read_half] != params:
             return "mismatch", None
+        in_place = reads and s.pending
         if not s.pending or job["new_data"]:
             s.params[write_half] = params
         if not s.pending:
@@ -280,7 +281,8 @@ class Model:
             s.wr_err, s.new_wrote = False, bool(job["new_data"])
         else:
             s.new_wrote = s.new_wrote or bool(job["new_data"])
-        return "start", dict(reads=reads, read_half=read_half, write_half=write_half)
+        return "start", dict(reads=reads, read_half=read_half, write_half=write_half,
+                             in_place=in_place)
 
     def commit(self, epoch):
         for s in self.slots:
@@ -300,13 +302,16 @@ class Model:
         """Combine every code block of a started job."""
         s = self.slots[job["slot"]]
         stored = set(s.cover[ctx["read_half"]]) if ctx["reads"] else set()
+        # A pending half that saw a write error is read as all zero, with no
+        # read issued, and the job reports the write error
+        erased = ctx["in_place"] and s.wr_err
         cov_low = stored | arc_columns(job["cover_low"], job)
         cov_high = stored | arc_columns(job["cover_high"], job)
         s.cover[ctx["write_half"]] = set(cov_high)
-        rd_span = span(stored, job)
+        rd_span = set() if erased else span(stored, job)
         wr_span = span(cov_high, job)
         fillers = filler_columns(job)
-        rd_err = wr_err = False
+        rd_err, wr_err = False, erased
         ncb, zc = job["ncb"], job["zc"]
         pos = np.arange(BURST * 25)
         is_filler = (pos >= job["fill_lo"]) & (pos < job["fill_hi"])

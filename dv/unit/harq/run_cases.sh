@@ -6,7 +6,7 @@ cases=$2
 seed=$3
 shift 3
 names=("$@")
-jobs=$(nproc)
+jobs=${HARQ_JOBS:-2}
 running=0
 for name in "${names[@]}"; do
   echo "test-harq: running $name"
