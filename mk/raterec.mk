@@ -20,4 +20,4 @@ test-raterec:
 		|| (tail -30 $(RATEREC_BUILD)/build.log; echo "FAIL build" > $(RESULTS)/test-raterec.txt; exit 1)
 	@echo "test-raterec: running the cases"
 	@$(PYTHON) dv/unit/raterec/run_raterec.py --sim $(RATEREC_BUILD)/obj/sim \
-		--build $(RATEREC_BUILD) --results $(RESULTS)/test-raterec.txt
+		--build $(RATEREC_BUILD) --results $(RESULTS)/test-raterec.txt --jobs 2

@@ -65,11 +65,7 @@ module sx_intake_chunks
   end
 
   // Rotate the beat onto chunk lanes
-  always_comb begin
-    for (int lane = 0; lane < LLR_BEAT; lane++) begin
-      rotated[lane] = s1.data[LLR_W*((lane+int'(s1.rotate))%LLR_BEAT)+:LLR_W];
-    end
-  end
+  assign rotated = rotate_lanes(s1.data, s1.rotate);
 
   // Select the lanes of each part
   always_comb begin

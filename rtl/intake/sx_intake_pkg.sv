@@ -77,4 +77,17 @@ package sx_intake_pkg;
     logic                           last_of_cb;
   } run_word_t;
 
+  // Rotate toward lane 0 in log2(lanes) stages: lane l takes lane l + amount.
+  // An indexed part-select per lane would build a full mux for every lane.
+  function automatic beat_data_t rotate_lanes(beat_data_t data, logic [LANE_SEL_W-1:0] amount);
+    beat_data_t stage;
+    stage = data;
+    for (int bit_index = 0; bit_index < LANE_SEL_W; bit_index++) begin
+      if (amount[bit_index]) begin
+        stage = beat_data_t'({stage, stage} >> (LLR_W << bit_index));
+      end
+    end
+    return stage;
+  endfunction
+
 endpackage

@@ -117,11 +117,7 @@ module sx_raterec_accum
   end
 
   // Rotate the run onto position lanes
-  always_comb begin
-    for (int lane = 0; lane < SB_POS_PER_BEAT; lane++) begin
-      x_rotated[lane] = x.llr[LANE_SEL_W'(lane)-x.pos[LANE_SEL_W-1:0]+x.offset];
-    end
-  end
+  assign x_rotated = rotate_lanes(x.llr, x.offset - x.pos[LANE_SEL_W-1:0]);
 
   // Look up valid flags and pieces still in flight
   always_comb begin
