@@ -28,23 +28,34 @@ module sx_harq_stage
   typedef logic signed [OFF_W-1:0] offset_t;
   typedef logic [ZC_MAX-1:0][LLR_W-1:0] column_t;
 
-  typedef enum logic [1:0] {
+  typedef enum logic {
     CB_CLAIM,
-    CB_RUN,
-    CB_WAIT
+    CB_RUN
   } cb_state_e;
 
   logic                         live;
 
   logic                         live_q;
   logic                         stall;
+  logic                         stall_claim;
 
-  // Code block being loaded
+  // Code block being loaded into the bank
   cb_state_e                    cb_state;
   logic        [    PLAN_W-1:0] cb_plan;
   cb_t                          cb_r;
   logic                         cb_job_last;
+  logic                         load_seq;
   stage_plan_t                  plan;
+
+  // Code block being stepped, which may run one ahead of the bank
+  logic                         first_step;
+  logic        [    PLAN_W-1:0] step_plan;
+  cb_t                          step_r;
+  logic                         step_seq;
+  logic                         step_unclaimed;
+  logic        [    PLAN_W-1:0] step_plan_now;
+  cb_t                          step_r_now;
+  stage_plan_t                  splan;
   zc_t                          zc;
   col_mask_t                    emit_mask;
   logic        [    ZC_MAX-1:0] zc_mask;
@@ -76,6 +87,8 @@ module sx_harq_stage
   logic                         s1_emit_reg;
   logic        [  CB_COL_W-1:0] s1_col;
   logic                         s1_cb_end;
+  logic                         s1_job_last;
+  logic                         s1_seq;
 
   // Staging registers by column parity
   column_t                      stage_q      [2];
@@ -95,17 +108,18 @@ module sx_harq_stage
 
   assign live = rst_n && live_q;
 
-  assign stall = col_valid && !load.col_ready;
+  // A column or the end of a code block waits until its bank is claimed
+  assign stall_claim = s1_valid && (s1_emit || s1_cb_end) &&
+      !((cb_state == CB_RUN) && (load_seq == s1_seq));
+  assign stall = (col_valid && !load.col_ready) || stall_claim;
   assign load.col_valid = live && col_valid;
 
   // ---------------------------------------------------------------------------
-  // Claim a bank for each code block
+  // Claim a bank for each code block once its first beat is stepped
 
   assign plan = plans[cb_plan];
-  assign zc = plan.zc;
-  assign emit_mask = (cb_r < plan.r_high) ? plan.emit_low : plan.emit_high;
-  assign load.claim_valid = live && (cb_state == CB_CLAIM) && st_valid && st_beat.meta.cb_first;
-  assign load.claim_zc = plans[st_beat.meta.plan].zc;
+  assign load.claim_valid = live && (cb_state == CB_CLAIM) && step_unclaimed;
+  assign load.claim_zc = plans[step_plan].zc;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -113,19 +127,15 @@ module sx_harq_stage
       cb_plan <= '0;
       cb_r <= '0;
       cb_job_last <= 1'b0;
+      load_seq <= 1'b0;
     end else begin
       case (cb_state)
         CB_CLAIM: begin
           if (load.claim_valid && load.claim_ready) begin
             cb_state <= CB_RUN;
-            cb_plan <= st_beat.meta.plan;
-            cb_r <= st_beat.meta.r;
-          end
-        end
-        CB_RUN: begin
-          if (step && beat_done && st_beat.meta.cb_last) begin
-            cb_state <= CB_WAIT;
-            cb_job_last <= st_beat.meta.job_last;
+            cb_plan  <= step_plan;
+            cb_r     <= step_r;
+            load_seq <= step_seq;
           end
         end
         default: begin
@@ -134,13 +144,41 @@ module sx_harq_stage
           end
         end
       endcase
+      if (!stall && s1_valid && s1_cb_end) begin
+        cb_job_last <= s1_job_last;
+      end
     end
   end
 
-  // Latch the code block's column parameters
+  // Take the parameters of a new code block from its first beat
+  assign first_step = st_beat.meta.cb_first && !mid_q;
+  assign step_plan_now = first_step ? st_beat.meta.plan : step_plan;
+  assign step_r_now = first_step ? st_beat.meta.r : step_r;
+  assign splan = plans[step_plan_now];
+  assign zc = splan.zc;
+  assign emit_mask = (step_r_now < splan.r_high) ? splan.emit_low : splan.emit_high;
+
   always_ff @(posedge clk) begin
-    if (load.claim_valid && load.claim_ready) begin
-      zc_mask <= ~({ZC_MAX{1'b1}} << plans[st_beat.meta.plan].zc);
+    if (!rst_n) begin
+      step_plan <= '0;
+      step_r <= '0;
+      step_seq <= 1'b0;
+      step_unclaimed <= 1'b0;
+    end else begin
+      if (step && first_step) begin
+        step_plan <= st_beat.meta.plan;
+        step_r <= st_beat.meta.r;
+        step_seq <= !step_seq;
+        step_unclaimed <= 1'b1;
+      end else if (load.claim_valid && load.claim_ready) begin
+        step_unclaimed <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step && first_step) begin
+      zc_mask <= ~({ZC_MAX{1'b1}} << splan.zc);
     end
   end
 
@@ -178,7 +216,8 @@ module sx_harq_stage
     end
   end
 
-  assign step = live && (cb_state == CB_RUN) && st_valid && !stall;
+  // A new code block starts stepping once the one before it has its bank
+  assign step = live && st_valid && !stall && !(first_step && step_unclaimed);
   assign st_ready = step && beat_done;
 
   always_ff @(posedge clk) begin
@@ -213,6 +252,8 @@ module sx_harq_stage
       s1_emit <= 1'b0;
       s1_finish <= 1'b0;
       s1_cb_end <= 1'b0;
+      s1_job_last <= 1'b0;
+      s1_seq <= 1'b0;
     end else if (!stall) begin
       s1_valid <= step;
       s1_we <= '0;
@@ -225,6 +266,8 @@ module sx_harq_stage
         s1_emit <= emit;
         s1_finish <= finish;
         s1_cb_end <= beat_done && st_beat.meta.cb_last;
+        s1_job_last <= st_beat.meta.job_last;
+        s1_seq <= first_step ? !step_seq : step_seq;
       end
     end
   end

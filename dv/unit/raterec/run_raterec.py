@@ -14,6 +14,7 @@ import raterec_model as model
 from raterec_cases import CASES
 
 IBUF_WORDS = 396
+TARGET_LLRS_PER_CLOCK = 64
 MODULATION = {1: "BPSK", 2: "QPSK", 4: "16QAM", 6: "64QAM", 8: "256QAM"}
 
 
@@ -170,6 +171,15 @@ def run_case(case, sim, build, seed):
     passed = result.returncode == 0 and verdict == [f"PASS {case['name']}"]
     notes = [l for l in lines if "LLRs per clock" in l or "errors" in l or "Assertion" in l]
     outcome = [(case["name"], passed, notes if passed else lines[-15:] + result.stderr.splitlines()[-5:])]
+    if case.get("tb", {}).get("measure"):
+        rates = [float(l.split(",")[-1].split()[0]) for l in lines
+                 if " beats in " in l and l.endswith("LLRs per clock")]
+        if rates:
+            met = rates[0] >= TARGET_LLRS_PER_CLOCK
+            note = f"{rates[0]:.3f} LLRs per clock against {TARGET_LLRS_PER_CLOCK}"
+        else:
+            met, note = False, "no rate measured"
+        outcome.append((f"{case['name']}_target", met, [note]))
     if case.get("xcheck"):
         if passed:
             ok, note = py3gpp_check(case, built, directory)
@@ -208,7 +218,8 @@ def main():
                 results.append((name, ok))
 
     order = {c["name"]: i for i, c in enumerate(cases)}
-    results.sort(key=lambda item: (order.get(item[0].replace("_py3gpp", ""), 0), item[0]))
+    results.sort(key=lambda item: (order.get(item[0].replace("_py3gpp", "").replace("_target", ""), 0),
+                                   item[0]))
     with open(args.results, "w") as out:
         for name, ok in results:
             out.write(f"{'PASS' if ok else 'FAIL'} {name}\n")
