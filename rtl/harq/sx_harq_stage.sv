@@ -55,7 +55,7 @@ module sx_harq_stage
   logic                         step_unclaimed;
   logic        [    PLAN_W-1:0] step_plan_now;
   cb_t                          step_r_now;
-  stage_plan_t                  splan;
+  logic                         unused_emit;
   zc_t                          zc;
   col_mask_t                    emit_mask;
   logic        [    ZC_MAX-1:0] zc_mask;
@@ -117,7 +117,9 @@ module sx_harq_stage
   // ---------------------------------------------------------------------------
   // Claim a bank for each code block once its first beat is stepped
 
+  // The bank side reads the decoder fields of the plan, the steps the masks
   assign plan = plans[cb_plan];
+  assign unused_emit = ^{plan.emit_low, plan.emit_high};
   assign load.claim_valid = live && (cb_state == CB_CLAIM) && step_unclaimed;
   assign load.claim_zc = plans[step_plan].zc;
 
@@ -154,9 +156,9 @@ module sx_harq_stage
   assign first_step = st_beat.meta.cb_first && !mid_q;
   assign step_plan_now = first_step ? st_beat.meta.plan : step_plan;
   assign step_r_now = first_step ? st_beat.meta.r : step_r;
-  assign splan = plans[step_plan_now];
-  assign zc = splan.zc;
-  assign emit_mask = (step_r_now < splan.r_high) ? splan.emit_low : splan.emit_high;
+  assign zc = plans[step_plan_now].zc;
+  assign emit_mask = (step_r_now < plans[step_plan_now].r_high) ? plans[step_plan_now].emit_low :
+      plans[step_plan_now].emit_high;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -178,7 +180,7 @@ module sx_harq_stage
 
   always_ff @(posedge clk) begin
     if (step && first_step) begin
-      zc_mask <= ~({ZC_MAX{1'b1}} << splan.zc);
+      zc_mask <= ~({ZC_MAX{1'b1}} << zc);
     end
   end
 
