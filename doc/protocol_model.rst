@@ -288,7 +288,9 @@ marked *new* are not yet written in ``doc/interface.rst``.
    specification says numbers count up, and this makes explicit that an
    abort does not rewind them).
 #. A job that reads in place from a pending half whose entry saw a write
-   error reports the write error too (*new*).
+   error reports the write error too, reads nothing of that half and takes
+   every stored value as zero (*new*; the model checks the report and the
+   commit, not the values).
 #. At commit, a pending entry with a write error keeps the old committed half
    when only retransmissions wrote into it, and empties the slot when a
    new-data job did. A read error turns that burst's stored values into
