@@ -289,8 +289,7 @@ marked *new* are not yet written in ``doc/interface.rst``.
    abort does not rewind them).
 #. A job that reads in place from a pending half whose entry saw a write
    error reports the write error too, reads nothing of that half and takes
-   every stored value as zero (*new*; the model checks the report and the
-   commit, not the values).
+   every stored value as zero (*new*).
 #. At commit, a pending entry with a write error keeps the old committed half
    when only retransmissions wrote into it, and empties the slot when a
    new-data job did. A read error turns that burst's stored values into
