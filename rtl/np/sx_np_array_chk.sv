@@ -14,6 +14,7 @@ module sx_np_array_chk
     input logic [1:0] p2_slot,
     input logic       p2_first,
     input logic       p2_last,
+    input logic       p2_read_only,
     input logic       lanes_valid,
     input logic       done_valid,
     input logic       test_active,
@@ -106,7 +107,7 @@ module sx_np_array_chk
 
   a_write_degree :
   assert property (@(posedge clk) disable iff (!rst_n)
-      p2_valid && p2_last |-> (p2_first ? 1 : p2_count_q + 1) >= DEGREE_MIN);
+      p2_valid && p2_last && !p2_read_only |-> (p2_first ? 1 : p2_count_q + 1) >= DEGREE_MIN);
 
   // A slot takes a new layer only after its last write issued, and writes
   // only after its last read arrived
@@ -154,6 +155,7 @@ bind sx_np_array sx_np_array_chk u_sx_np_array_chk (
     .p2_slot      (np.p2_slot),
     .p2_first     (np.p2_first),
     .p2_last      (np.p2_last),
+    .p2_read_only (np.p2_read_only),
     .lanes_valid  (lanes.valid),
     .done_valid   (np.done_valid),
     .test_active  (test.active),

@@ -28,7 +28,6 @@ module sx_layer_seq
     SEQ_IDLE,
     SEQ_GRANT,
     SEQ_RUN,
-    SEQ_DECIDE,
     SEQ_REQUEST,
     SEQ_RESPONSE,
     SEQ_FINISH
@@ -123,9 +122,11 @@ module sx_layer_seq
   /* verilator lint_on UNUSEDSIGNAL */
   logic             [                      ITER_W-1:0] started;
 
-  // Take a code block unless the test engine has asked for the array. The
-  // handshake outputs are gated with rst_n so that none completes in reset.
-  assign bank.loaded_ready = rst_n && (state == SEQ_IDLE) && !sweep.test_request;
+  // Take a code block unless the test engine has asked for the array, also in
+  // the cycle the previous bank is handed on. The handshake outputs are gated
+  // with rst_n so that none completes in reset.
+  assign bank.loaded_ready = rst_n && !sweep.test_request &&
+      ((state == SEQ_IDLE) || ((state == SEQ_FINISH) && bank.finish_ready));
   assign accept = bank.loaded_valid && bank.loaded_ready;
 
   always_ff @(posedge clk) begin
@@ -219,19 +220,16 @@ module sx_layer_seq
         end
         SEQ_RUN: begin
           if (iteration_end && !iteration_fail) begin
-            state              <= SEQ_DECIDE;
+            state              <= SEQ_REQUEST;
             final_request      <= (iterations + 1'b1 == cb.max_iter);
             syndrome_ok        <= 1'b1;
             request_iterations <= iterations + 1'b1;
           end else if (pass_end) begin
-            state              <= SEQ_DECIDE;
+            state              <= SEQ_REQUEST;
             final_request      <= 1'b1;
             syndrome_ok        <= !(read_only_failed || np.parity_fail);
             request_iterations <= cb.max_iter;
           end
-        end
-        SEQ_DECIDE: begin
-          state <= SEQ_REQUEST;
         end
         SEQ_REQUEST: begin
           if (check.req_ready) begin
@@ -249,7 +247,9 @@ module sx_layer_seq
           end
         end
         SEQ_FINISH: begin
-          if (bank.finish_ready) begin
+          if (accept) begin
+            state <= SEQ_RUN;
+          end else if (bank.finish_ready) begin
             state <= SEQ_IDLE;
           end
         end
@@ -260,11 +260,12 @@ module sx_layer_seq
     end
   end
 
-  assign run = (state == SEQ_RUN) || (state == SEQ_DECIDE) || (state == SEQ_REQUEST) ||
-      (state == SEQ_RESPONSE);
+  assign run = (state == SEQ_RUN) || (state == SEQ_REQUEST) || (state == SEQ_RESPONSE);
 
-  // Keep the bank read port free for the readout while the CRC is checked
-  assign freeze = (state == SEQ_DECIDE) || (state == SEQ_REQUEST) || (state == SEQ_RESPONSE);
+  // Keep the bank read port free for the readout while the CRC is checked. A
+  // read issued in the decision cycle still lands, because the output unit
+  // takes several cycles from the request to its first read.
+  assign freeze = (state == SEQ_REQUEST) || (state == SEQ_RESPONSE);
 
   // Ask for the readout
   assign check.req_valid = rst_n && (state == SEQ_REQUEST);

@@ -31,6 +31,7 @@ module sx_layer_seq_chk
     input logic                         p2_last,
     input logic       [            1:0] p2_slot,
     input logic       [BANK_ADDR_W-1:0] p2_addr,
+    input logic                         p2_read_only,
     input logic                         done_valid,
     input logic       [            1:0] done_slot,
     input logic                         done_owed,
@@ -49,7 +50,10 @@ module sx_layer_seq_chk
     input logic                         decoder_idle,
     input logic                         test_grant,
     input logic                         test_request,
-    input logic                         decoder_busy
+    input logic                         decoder_busy,
+    // Iteration probe
+    input logic                         iteration_start,
+    input logic                         iteration_decision
 );
 
   logic [      OWED-1:0][1:0] owed_slot;
@@ -148,7 +152,7 @@ module sx_layer_seq_chk
   assert property (@(posedge clk) disable iff (!rst_n) freeze && $past(freeze) |-> !rd_en);
 
   a_no_write_for_readout :
-  assert property (@(posedge clk) disable iff (!rst_n) freeze |-> !p2_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) freeze |-> !p2_valid || p2_read_only);
 
   // Handshakes hold until taken
   a_request_stable :
@@ -182,7 +186,8 @@ module sx_layer_seq_chk
 
   a_take_only_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      loaded_valid && loaded_ready |-> decoder_idle && !test_request);
+      loaded_valid && loaded_ready |-> (decoder_idle || finish_valid && finish_ready) &&
+      !test_request);
 
   a_busy_flag :
   assert property (@(posedge clk) disable iff (!rst_n) decoder_busy == !decoder_idle);
@@ -190,6 +195,16 @@ module sx_layer_seq_chk
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
       decoder_idle |-> !rd_en && !p2_valid && !req_valid && !finish_valid);
+
+  // The probe index names one pass a cycle, so a pass never starts in the
+  // cycle another is decided
+  a_probe_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(iteration_start && iteration_decision));
+
+  a_probe_in_run :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      iteration_start || iteration_decision |-> run);
 
   // Nothing is handed over during reset
   a_reset_quiet :
@@ -224,6 +239,7 @@ bind sx_layer_seq sx_layer_seq_chk #(
     .p2_last        (np.p2_last),
     .p2_slot        (np.p2_slot),
     .p2_addr        (np.p2_addr),
+    .p2_read_only   (np_p2_read_only),
     .done_valid     (np.done_valid),
     .done_slot      (np.done_slot),
     .done_owed      (done_valid),
@@ -240,5 +256,7 @@ bind sx_layer_seq sx_layer_seq_chk #(
     .decoder_idle   (sweep.decoder_idle),
     .test_grant     (sweep.test_grant),
     .test_request   (sweep.test_request),
-    .decoder_busy   (cfg.decoder_busy)
+    .decoder_busy   (cfg.decoder_busy),
+    .iteration_start(iteration_start),
+    .iteration_decision(iteration_decision)
 );

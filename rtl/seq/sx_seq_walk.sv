@@ -37,10 +37,8 @@ module sx_seq_walk
   localparam int LAYER_QUEUE_DEPTH = 6;
   localparam int QUEUE_COUNT_W = $clog2(LAYER_QUEUE_DEPTH + 1);
 
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     WALK_IDLE,
-    WALK_FIND,
-    WALK_BASE,
     WALK_LATCH,
     WALK_ORDER,
     WALK_END
@@ -116,13 +114,7 @@ module sx_seq_walk
       rest <= 1'b0;
       case (state)
         WALK_IDLE: begin
-          state <= WALK_FIND;
-        end
-        WALK_FIND: begin
           rows  <= highest + 1'b1;
-          state <= WALK_BASE;
-        end
-        WALK_BASE: begin
           state <= WALK_LATCH;
         end
         WALK_LATCH: begin
@@ -154,10 +146,10 @@ module sx_seq_walk
     end
   end
 
-  // Look up the order
-  assign order_en   = (state == WALK_BASE);
+  // Look up the order in the first cycle of the code block
+  assign order_en   = run && (state == WALK_IDLE);
   assign order_bg   = bg;
-  assign order_rows = rows;
+  assign order_rows = highest + 1'b1;
 
   // Form the layer address
   always_ff @(posedge clk) begin

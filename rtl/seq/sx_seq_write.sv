@@ -102,7 +102,8 @@ module sx_seq_write
   assign occupancy = (COUNT_W + 1)'(queue_count) + (COUNT_W + 1)'(address_valid) +
       (COUNT_W + 1)'(order_valid) + (COUNT_W + 1)'(head_valid);
   assign fetch = layer_out_valid && (occupancy < (COUNT_W + 1)'(WRITE_QUEUE_DEPTH));
-  assign fetch_last = (position == layer_out.degree - 1'b1);
+  // A read-only layer changes nothing, so one operation reports its parity
+  assign fetch_last = (position == layer_out.degree - 1'b1) || layer_out.read_only;
   assign layer_out_ready = fetch && fetch_last;
 
   always_ff @(posedge clk) begin
@@ -188,9 +189,13 @@ module sx_seq_write
   end
 
   // Write once the layer's reads are done, and hold the next iteration's first
-  // write until the syndrome of this one is known
-  assign held = head.first && head.iter_first && !released && !release_iteration;
-  assign go   = head_valid && !held && ((ready_layers != '0) || reads_done);
+  // write until the syndrome of this one is known. The read-only pass writes
+  // nothing and is not held. Its single operation waits a cycle longer than a
+  // write could, so that the array has folded the layer's last column into
+  // the parity it reports.
+  assign held = head.first && head.iter_first && !head.read_only && !released &&
+      !release_iteration;
+  assign go = head_valid && !held && ((ready_layers != '0) || (reads_done && !head.read_only));
 
   always_ff @(posedge clk) begin
     if (!rst_n || !run) begin

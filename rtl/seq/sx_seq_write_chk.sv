@@ -16,6 +16,7 @@ module sx_seq_write_chk
     input logic       head_first,
     input logic       head_last,
     input logic       head_iter_first,
+    input logic       head_read_only,
     input logic       released,
     input logic       release_iteration,
     input logic [2:0] ready_layers,
@@ -42,11 +43,16 @@ module sx_seq_write_chk
   assert property (@(posedge clk) disable iff (!rst_n || !run) order_valid |-> order_room);
 
   // A write goes only for a layer whose reads are done and, at an iteration's
-  // start, once the previous syndrome asked for it
+  // start, once the previous syndrome asked for it. The read-only pass is
+  // never held and reports a cycle after its last phase 1.
   a_go_ready :
   assert property (@(posedge clk) disable iff (!rst_n || !run)
-      go |-> head_valid && (ready_layers != '0 || reads_done) &&
-      (!(head_first && head_iter_first) || released || release_iteration));
+      go |-> head_valid && (ready_layers != '0 || reads_done && !head_read_only) &&
+      (!(head_first && head_iter_first) || head_read_only || released || release_iteration));
+
+  a_read_only_single :
+  assert property (@(posedge clk) disable iff (!rst_n || !run)
+      go && head_read_only |-> head_first && head_last);
 
   a_ready_bound :
   assert property (@(posedge clk) disable iff (!rst_n || !run) ready_layers <= 3'(FLIGHT_SLOTS));
@@ -73,6 +79,7 @@ bind sx_seq_write sx_seq_write_chk u_sx_seq_write_chk (
     .head_first       (head.first),
     .head_last        (head.last),
     .head_iter_first  (head.iter_first),
+    .head_read_only   (head.read_only),
     .released         (released),
     .release_iteration(release_iteration),
     .ready_layers     (3'(ready_layers)),

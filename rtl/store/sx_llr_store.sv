@@ -75,7 +75,8 @@ module sx_llr_store
   assign load.claim_ready  = rst_n && !loading && (state[claim_bank] == BANK_FREE);
   assign load.col_ready    = rst_n && loading && !hold_odd;
   assign load.done_ready   = rst_n && loading && !hold_odd;
-  assign bank.loaded_valid = rst_n && !decoding && (state[next_decode] == BANK_LOADED);
+  assign bank.loaded_valid = rst_n && (!decoding || bank.finish_valid) &&
+      (state[next_decode] == BANK_LOADED);
   assign bank.loaded_cb    = parameters[next_decode];
   assign bank.finish_ready = rst_n && decoding;
 

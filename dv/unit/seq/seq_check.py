@@ -27,7 +27,8 @@ class Layer:
         self.index = {c: columns.index(c) for c in columns}
         self.addr = {c: self.address(block, c) for c in columns}
         self.reads = list(reads)
-        self.writes = list(writes)
+        # A read-only layer reports its parity with one phase 2 operation
+        self.writes = list(writes)[:1] if read_only else list(writes)
         self.edge_base = spec.row_start(block.bg)[row]
         # Filled from the trace
         self.read_cycles = []
@@ -242,6 +243,26 @@ class Checker:
                                f"{wanted.get(cycle)}")
                     return
 
+    def overhead(self, taken):
+        """Cycles of the parts of this block's decode that are not iterations."""
+        parts = {"taken": taken}
+        starts = self.of("IS")
+        decisions = self.of("ID")
+        if starts:
+            parts["start_up"] = starts[0][0] - taken
+        read_only = [c for c, v in starts if v[0] == "1"]
+        if read_only and decisions:
+            parts["read_only"] = decisions[-1][0] - read_only[0]
+        raised = [c for c, _ in self.of("QV")]
+        if raised and decisions:
+            parts["request"] = raised[-1] - decisions[-1][0]
+        answers = [c for c, _ in self.of("C")]
+        if answers and self.finish is not None:
+            parts["release"] = self.finish - answers[-1]
+        if self.finish is not None:
+            parts["finish"] = self.finish
+        return parts
+
     def _first_of(self, layer):
         return next(l for l in self.b.layers if l.iteration == layer.iteration)
 
@@ -350,7 +371,9 @@ class Checker:
                 zero = not any(layer.done[1] for layer in layers)
             else:
                 zero = not any(layer.done[1] or layer.done[2] for layer in layers)
-            following = [layer for layer in b.layers if layer.iteration == iteration + 1]
+            # The read-only pass writes nothing, so its phase 2 is not held
+            following = [layer for layer in b.layers if layer.iteration == iteration + 1
+                         and not layer.read_only]
             first_write = min((min(l.p2_cycles) for l in following if l.p2_cycles), default=None)
             if not zero and not read_only:
                 if first_write is not None and first_write <= decided:
@@ -381,11 +404,13 @@ class Checker:
                 return
             answered, crc = responses[request_index][0], int(responses[request_index][1][0])
             request_index += 1
-            quiet = [c for c, _ in reads if raised is not None and raised <= c <= answered]
+            # A read issued in the decision cycle lands in the request's first cycle,
+            # before the readout can take the port
+            quiet = [c for c, _ in reads if raised is not None and raised < c <= answered]
             if quiet:
                 self.error(f"cycle {quiet[0]}: bank read while the readout owns the port")
             late = [c for layer in b.layers for c in layer.p2_cycles if raised and c >= raised
-                    and c <= answered]
+                    and c <= answered and not layer.read_only]
             if late:
                 self.error(f"cycle {late[0]}: phase 2 while the readout runs")
             if crc or final:
@@ -488,11 +513,17 @@ def main():
     measured = {}
     idle_gaps = defaultdict(list)
     previous_finish = None
+    overheads = {}
     for position, (start, index) in enumerate(starts):
         end = starts[position + 1][0] if position + 1 < len(starts) else events[-1][0] + 1
         low = bisect.bisect_left(cycles, start)
         high = bisect.bisect_left(cycles, end)
-        window = [e for e in events[low:high] if e[1] not in ("OFFER", "L")]
+        # A bank may be handed on in the cycle the next one is taken, so a finish
+        # at the next block's start belongs to this block
+        window = [e for e in events[low:high] if e[1] not in ("OFFER", "L")
+                  and not (e[1] == "F" and e[0] == start and position > 0)]
+        if position + 1 < len(starts):
+            window += [e for e in events[high:bisect.bisect_right(cycles, end)] if e[1] == "F"]
         reset = next((r for r in resets if start <= r < end), None)
         if reset is not None:
             window = [e for e in window if e[0] < reset]
@@ -513,6 +544,7 @@ def main():
                                           f"cycle after the reset ending at {ended}")
         if checker.starts:
             measured[index] = checker.starts
+        overheads[index] = checker.overhead(start)
         if previous_finish is not None and checker.first_read is not None:
             idle_gaps[block.case].append((checker.first_read - previous_finish,
                                           checker.first_read - start))
@@ -546,6 +578,28 @@ def main():
             errors[case_index].append(f"{cycles} cycles per iteration against {float(goal):.1f}")
         print(f"{case['name']:<28} {edges:>4} {cycles:>7} {model:>6} {float(goal):>7.1f}  "
               f"{verdict}")
+
+    # Cycles of each part of the per-code-block overhead
+    print("seq_check: per-code-block overhead in cycles: take to first read, read-only pass")
+    print("seq_check: from its first read to its decision, decision to request, response to")
+    print("seq_check: finish, finish to the next take")
+    print(f"{'case':<28} {'E':>4} {'start-up':>8} {'read-only':>9} {'request':>7} "
+          f"{'finish':>6} {'next':>4}")
+    for case_index, case in enumerate(cases):
+        if case["kind"] not in ("perf", "idle"):
+            continue
+        for block in (b for b in blocks if b.case == case_index):
+            parts = overheads.get(block.id, {})
+            following = overheads.get(block.id + 1, {})
+            finish = parts.get("finish")
+            taken = following.get("taken")
+            if taken is None or finish is None or taken < finish:
+                gap = "-"
+            else:
+                gap = taken - finish
+            cells = [parts.get(k, "-") for k in ("start_up", "read_only", "request", "release")]
+            print(f"{case['name']:<28} {spec.circulants(block.bg, block.active):>4} "
+                  f"{cells[0]:>8} {cells[1]:>9} {cells[2]:>7} {cells[3]:>6} {gap:>4}")
 
     for case_index, case in enumerate(cases):
         if case["kind"] == "idle" and idle_gaps.get(case_index):
