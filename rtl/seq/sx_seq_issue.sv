@@ -203,25 +203,25 @@ module sx_seq_issue
     end
   end
 
-  assign shift_valid    = delay_valid[1];
-  assign shift_rotate   = delay_rotate;
-  assign shift_odd_pass = delay_odd_pass;
+  assign shift_valid         = delay_valid[1];
+  assign shift_rotate        = delay_rotate;
+  assign shift_odd_pass      = delay_odd_pass;
 
-  assign p1_valid       = delay_valid[P1_DELAY];
-  assign p1_slot        = delay_op[P1_DELAY].slot;
-  assign p1_first       = delay_op[P1_DELAY].first;
-  assign p1_last        = delay_op[P1_DELAY].last;
-  assign p1_index       = delay_op[P1_DELAY].index;
-  assign p1_row         = delay_op[P1_DELAY].row;
-  assign p1_edge        = delay_op[P1_DELAY].edge_index;
-  assign p1_qaddr       = delay_op[P1_DELAY].qaddr;
-  assign p1_iter0       = delay_op[P1_DELAY].iter0;
+  assign p1_valid            = delay_valid[P1_DELAY];
+  assign p1_slot             = delay_op[P1_DELAY].slot;
+  assign p1_first            = delay_op[P1_DELAY].first;
+  assign p1_last             = delay_op[P1_DELAY].last;
+  assign p1_index            = delay_op[P1_DELAY].index;
+  assign p1_row              = delay_op[P1_DELAY].row;
+  assign p1_edge             = delay_op[P1_DELAY].edge_index;
+  assign p1_qaddr            = delay_op[P1_DELAY].qaddr;
+  assign p1_iter0            = delay_op[P1_DELAY].iter0;
 
   // Mark the first read of each pass over the layers
   assign iteration_start     = issued && issued_read.first && issued_read.tag.iter_first;
   assign iteration_read_only = issued_read.tag.read_only;
 
   // A write may issue in the cycle of its layer's last phase 1
-  assign reads_done     = delay_valid[P1_DELAY-1] && delay_op[P1_DELAY-1].last;
+  assign reads_done          = delay_valid[P1_DELAY-1] && delay_op[P1_DELAY-1].last;
 
 endmodule

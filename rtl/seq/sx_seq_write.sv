@@ -193,8 +193,7 @@ module sx_seq_write
   // nothing and is not held. Its single operation waits a cycle longer than a
   // write could, so that the array has folded the layer's last column into
   // the parity it reports.
-  assign held = head.first && head.iter_first && !head.read_only && !released &&
-      !release_iteration;
+  assign held = head.first && head.iter_first && !head.read_only && !released && !release_iteration;
   assign go = head_valid && !held && ((ready_layers != '0) || (reads_done && !head.read_only));
 
   always_ff @(posedge clk) begin

@@ -68,23 +68,23 @@ module sx_llr_store
   logic                                                       read_bank_q;
   logic        [      LANES-1:0][     POST_W-1:0]             read_data;
 
-  assign loading           = (state[0] == BANK_LOADING) || (state[1] == BANK_LOADING);
-  assign decoding          = (state[0] == BANK_DECODING) || (state[1] == BANK_DECODING);
+  assign loading = (state[0] == BANK_LOADING) || (state[1] == BANK_LOADING);
+  assign decoding = (state[0] == BANK_DECODING) || (state[1] == BANK_DECODING);
 
   // Handshakes; banks are claimed and decoded in turn, so load order is kept
-  assign load.claim_ready  = rst_n && !loading && (state[claim_bank] == BANK_FREE);
-  assign load.col_ready    = rst_n && loading && !hold_odd;
-  assign load.done_ready   = rst_n && loading && !hold_odd;
+  assign load.claim_ready = rst_n && !loading && (state[claim_bank] == BANK_FREE);
+  assign load.col_ready = rst_n && loading && !hold_odd;
+  assign load.done_ready = rst_n && loading && !hold_odd;
   assign bank.loaded_valid = rst_n && (!decoding || bank.finish_valid) &&
       (state[next_decode] == BANK_LOADED);
-  assign bank.loaded_cb    = parameters[next_decode];
+  assign bank.loaded_cb = parameters[next_decode];
   assign bank.finish_ready = rst_n && decoding;
 
-  assign claim             = load.claim_valid && load.claim_ready;
-  assign column            = load.col_valid && load.col_ready;
-  assign done              = load.done_valid && load.done_ready;
-  assign take              = bank.loaded_valid && bank.loaded_ready;
-  assign finish            = bank.finish_valid && bank.finish_ready;
+  assign claim = load.claim_valid && load.claim_ready;
+  assign column = load.col_valid && load.col_ready;
+  assign done = load.done_valid && load.done_ready;
+  assign take = bank.loaded_valid && bank.loaded_ready;
+  assign finish = bank.finish_valid && bank.finish_ready;
 
   // Move banks through their owners
   always_ff @(posedge clk) begin
