@@ -127,6 +127,12 @@ Other figures:
   (`make test-online`, with behavioural models of the other units);
 - code-block CRC check on the largest code block: 79 cycles
   (`make test-out`);
+- decoder overhead per code block outside its iterations (`make test-seq`):
+  22 cycles from taking a loaded bank to the first read, 1 cycle from the
+  syndrome decision to the readout request, and a read-only pass of E + 7
+  cycles for E active circulants. The bank is handed on in the cycle the
+  next one is taken. The readout runs between the request and the response
+  and is not overlapped with the next code block's decode;
 - parameter calculator: a new job every 30 cycles, 120 cycles latency
   (`make test-front`).
 
@@ -167,6 +173,10 @@ Outside CI: `make schedule` (layer orders and their stall report),
   iteration-time target in the scheduling model on many sets, because they
   walk the order of the gapless set and skip rows (`make schedule`: BG1 rows
   0-6 and 36-45 take 173 cycles against 172.2).
+- The readout of a finished code block does not overlap the next code
+  block's decode. After a zero syndrome the decoder waits for the CRC answer,
+  because a failing CRC continues the same code block, so each code block
+  pays its start-up (22 cycles) and its readout in series.
 - The layer-order ROM is large (about 148 kbit).
 - The lookaside variant is not built.
 - Test quality is not measured (no kyupy run). The group test cannot exercise
