@@ -31,6 +31,7 @@ module sx_layer_seq_chk
     input logic                         p2_last,
     input logic       [            1:0] p2_slot,
     input logic       [BANK_ADDR_W-1:0] p2_addr,
+    input logic                         p2_read_only,
     input logic                         done_valid,
     input logic       [            1:0] done_slot,
     input logic                         done_owed,
@@ -49,7 +50,10 @@ module sx_layer_seq_chk
     input logic                         decoder_idle,
     input logic                         test_grant,
     input logic                         test_request,
-    input logic                         decoder_busy
+    input logic                         decoder_busy,
+    // Iteration probe
+    input logic                         iteration_start,
+    input logic                         iteration_decision
 );
 
   logic [      OWED-1:0][1:0] owed_slot;
@@ -148,7 +152,7 @@ module sx_layer_seq_chk
   assert property (@(posedge clk) disable iff (!rst_n) freeze && $past(freeze) |-> !rd_en);
 
   a_no_write_for_readout :
-  assert property (@(posedge clk) disable iff (!rst_n) freeze |-> !p2_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) freeze |-> !p2_valid || p2_read_only);
 
   // Handshakes hold until taken
   a_request_stable :
@@ -182,7 +186,8 @@ module sx_layer_seq_chk
 
   a_take_only_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      loaded_valid && loaded_ready |-> decoder_idle && !test_request);
+      loaded_valid && loaded_ready |-> (decoder_idle || finish_valid && finish_ready) &&
+      !test_request);
 
   a_busy_flag :
   assert property (@(posedge clk) disable iff (!rst_n) decoder_busy == !decoder_idle);
@@ -190,6 +195,15 @@ module sx_layer_seq_chk
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
       decoder_idle |-> !rd_en && !p2_valid && !req_valid && !finish_valid);
+
+  // The probe index names one pass a cycle, so a pass never starts in the
+  // cycle another is decided
+  a_probe_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(iteration_start && iteration_decision));
+
+  a_probe_in_run :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      iteration_start || iteration_decision |-> run);
 
   // Nothing is handed over during reset
   a_reset_quiet :
@@ -201,44 +215,47 @@ endmodule
 bind sx_layer_seq sx_layer_seq_chk #(
     .OWED(DONE_QUEUE_DEPTH)
 ) u_sx_layer_seq_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .state          (state),
-    .run            (run),
-    .freeze         (freeze),
-    .loaded_valid   (bank.loaded_valid),
-    .loaded_ready   (bank.loaded_ready),
-    .rd_en          (bank.rd_en),
-    .rd_addr        (bank.rd_addr),
-    .finish_valid   (bank.finish_valid),
-    .finish_ready   (bank.finish_ready),
-    .shift_valid    (shift.valid),
-    .shift_rotate   (shift.rotate),
-    .shift_zc       (shift.zc),
-    .p1_valid       (np.p1_valid),
-    .p1_first       (np.p1_first),
-    .p1_last        (np.p1_last),
-    .p1_index       (np.p1_index),
-    .p1_slot        (np.p1_slot),
-    .p2_valid       (np.p2_valid),
-    .p2_last        (np.p2_last),
-    .p2_slot        (np.p2_slot),
-    .p2_addr        (np.p2_addr),
-    .done_valid     (np.done_valid),
-    .done_slot      (np.done_slot),
-    .done_owed      (done_valid),
-    .done_push      (done_push),
-    .done_room      (u_done_queue.in_ready),
-    .req_valid      (check.req_valid),
-    .req_ready      (check.req_ready),
-    .req_cb         (check.req_cb),
-    .req_rot        (check.req_rot),
-    .req_final      (check.req_final),
-    .req_syndrome_ok(check.req_syndrome_ok),
-    .req_iterations (check.req_iterations),
-    .resp_valid     (check.resp_valid),
-    .decoder_idle   (sweep.decoder_idle),
-    .test_grant     (sweep.test_grant),
-    .test_request   (sweep.test_request),
-    .decoder_busy   (cfg.decoder_busy)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .state             (state),
+    .run               (run),
+    .freeze            (freeze),
+    .loaded_valid      (bank.loaded_valid),
+    .loaded_ready      (bank.loaded_ready),
+    .rd_en             (bank.rd_en),
+    .rd_addr           (bank.rd_addr),
+    .finish_valid      (bank.finish_valid),
+    .finish_ready      (bank.finish_ready),
+    .shift_valid       (shift.valid),
+    .shift_rotate      (shift.rotate),
+    .shift_zc          (shift.zc),
+    .p1_valid          (np.p1_valid),
+    .p1_first          (np.p1_first),
+    .p1_last           (np.p1_last),
+    .p1_index          (np.p1_index),
+    .p1_slot           (np.p1_slot),
+    .p2_valid          (np.p2_valid),
+    .p2_last           (np.p2_last),
+    .p2_slot           (np.p2_slot),
+    .p2_addr           (np.p2_addr),
+    .p2_read_only      (np_p2_read_only),
+    .done_valid        (np.done_valid),
+    .done_slot         (np.done_slot),
+    .done_owed         (done_valid),
+    .done_push         (done_push),
+    .done_room         (u_done_queue.in_ready),
+    .req_valid         (check.req_valid),
+    .req_ready         (check.req_ready),
+    .req_cb            (check.req_cb),
+    .req_rot           (check.req_rot),
+    .req_final         (check.req_final),
+    .req_syndrome_ok   (check.req_syndrome_ok),
+    .req_iterations    (check.req_iterations),
+    .resp_valid        (check.resp_valid),
+    .decoder_idle      (sweep.decoder_idle),
+    .test_grant        (sweep.test_grant),
+    .test_request      (sweep.test_request),
+    .decoder_busy      (cfg.decoder_busy),
+    .iteration_start   (iteration_start),
+    .iteration_decision(iteration_decision)
 );
