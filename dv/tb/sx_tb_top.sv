@@ -418,4 +418,5 @@ module sx_tb_top;
     $finish;
   end
 
+  sx_fault_inject u_fault_inject ();
 endmodule

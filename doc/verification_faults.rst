@@ -1,0 +1,220 @@
+Fault injection, repair and test quality
+========================================
+
+The online test and repair unit is verified at the top level by forcing
+stuck-at faults into one physical lane group while the inline testbench runs
+jobs. The MAC model drops the results of aborted epochs and resubmits their
+jobs, so a run passes only when every job ends with the result that the
+reference model gives for a fault-free block, or with the outcome that the
+specification gives once the array has failed. The quality of the stored
+group test itself is measured separately, on a gate netlist of one lane and
+its shifter slice.
+
+Forced lane faults
+------------------
+
+The fault injector (``dv/tb/sx_fault_inject.sv``) sits in ``sx_tb_top`` and
+does nothing unless a fault plusarg is given. It forces one bit of a net
+inside a physical lane group with ``force`` from the testbench, so the RTL
+carries no switch for it. A fault is given as::
+
+   +faultN=NET,GROUP,LANE,BIT,VALUE,WHEN,COUNT,DELAY
+
+with N from 1 to 3. The fault is forced DELAY cycles after its trigger and
+stays until the end of the run.
+
+.. list-table:: Nets that can be forced
+   :header-rows: 1
+
+   * - NET
+     - Net in physical group GROUP
+     - LANE
+     - BIT
+   * - ``np_result``
+     - result register of the node-processor lane
+     - 0 or 9
+     - 0 to 9
+   * - ``shift_out``
+     - output of the lane's shifter slice
+     - 0 or 9
+     - 0 to 9
+   * - ``bank_write``
+     - the lane's bits of the LLR store write data
+     - 0 or 9
+     - 0 to 9
+   * - ``high_tap``, ``low_tap``
+     - output of one level of lane 9's shifter slice
+     - the level, 0 to 8 (stage = level / 3)
+     - 1 or 8
+
+.. list-table:: Triggers
+   :header-rows: 1
+
+   * - WHEN
+     - The fault is armed when
+   * - ``start``
+     - the run starts, before any job is pushed
+   * - ``cycle``
+     - the testbench cycle count reaches COUNT
+   * - ``commit``, ``abort``
+     - the MAC has received COUNT commit or abort messages
+   * - ``push``
+     - the MAC has pushed COUNT jobs
+   * - ``tested``
+     - the group test of GROUP has completed COUNT times
+
+Once every job is released, the injector compares the state of the repair
+map with the run's expectations: ``+expect_failed`` (FAILED_GROUPS in hex),
+``+expect_mode`` (STATUS.MODE) and ``+expect_aborts`` (the least number of
+abort messages). It also fails a run in which a group with no forced fault
+is marked failed, and it watches the result stream for three epoch rules:
+no decoded result of an aborted epoch follows its abort message, a commit
+message never names an aborted epoch, and the first decoded result after an
+abort carries the epoch after the newest aborted one.
+
+Cases
+~~~~~
+
+The cases are listed in ``dv/tb/fault_tests.txt`` and written by
+``dv/model/gen_fault_cases.py``, which builds on the case writer of
+``dv/model/gen_cases.py``. Every run uses 20 % random backpressure and a
+200-cycle read latency unless the list says otherwise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Faults
+     - Expected
+   * - ``zc384/spare_np_result``, ``spare_shift_out``
+     - one group before the first sweep
+     - the epoch aborts, the MAC retransmits, the group is mapped onto the
+       spare and decoding goes on at full width
+   * - ``zc384/spare_itself``
+     - the spare group
+     - the spare is marked failed, full width
+   * - ``zc384/spare_bank_write``
+     - the lane's bits of the LLR store write data
+     - as for a lane fault
+   * - ``zc384_bg1/half_two_pass``
+     - two groups of the low half, Zc 384 on both base graphs
+     - half width on the high half, two passes per circulant
+   * - ``zc192/half_one_pass``
+     - two groups, Zc 192, 104, 36 and 7
+     - half width, one pass per circulant
+   * - ``zc192/half_second_later``
+     - one group at the start, one in the other half after the first commit
+     - half width
+   * - ``array_failed/array_failed``
+     - groups 3, 12 and 20 (group 12 lies in both halves)
+     - every job ends with outcome 3 and no run hangs
+   * - ``harq_chain/after_spares_retx``
+     - two groups at the start, a third in the working half after the first
+       commit, while a retransmission of the same HARQ process runs
+     - the retransmission's epoch aborts and is replayed against the
+       committed half, half width on the remaining 12 groups
+   * - ``zc384/after_spares_epoch``
+     - as above, on jobs of several slots
+     - as above
+   * - ``harq_chain/retx_fault``, ``retx_fault_late``
+     - one group while a retransmission runs, at full width
+     - the retransmission is replayed against the old committed half
+   * - ``short_jobs/abort_queued``
+     - one group after the sixth push, with jobs queued
+     - queued jobs are cancelled after the abort message
+   * - ``short_jobs/abort_after_commit``
+     - one group right after a commit, when no decoded result awaits it
+     - abort order as specified
+   * - ``short_jobs/abort_two_epochs``
+     - one group 2,000 cycles after the second commit
+     - abort order as specified
+   * - ``zc384/shift_stage0``, ``shift_stage1``, ``zc192/shift_stage2``
+     - one level output of a shifter slice in each of the three stages
+     - only that group is marked failed
+   * - ``proto_queue/abort_cancels_queued``
+     - one group after the first commit, with a retransmission queued
+       behind new data of its slot
+     - protocol-model case ``proto_abort_cancels_queued``
+   * - ``zc384/fault_after_group_test``
+     - group 0 right after its first group test
+     - protocol-model case ``proto_fault_after_group_test``
+
+Group test signature and sweep time
+-----------------------------------
+
+The sweep monitor (``dv/tb/sx_fault_sweep_mon.sv``) compacts the responses
+of every group test on the core's ``lane_test`` interface with the MISR of
+the stored program (``SWEEP_MISR_POLY`` in ``rtl/gen/sx_sweep_pkg.sv``) and
+compares the result with the stored signature. It runs in every top-level
+test that includes the injector. A group that misses the signature without a
+forced fault, a group that misses it and is not marked failed, and a group
+that is marked failed although it matched all fail the run. With
+``+sweep_check=1`` every group, the spare included, must have reproduced the
+signature at least once.
+
+The sweep time is taken from ``sweep_active`` on the core's ``cfg``
+interface, with the cycles in which ``decoder_busy`` is set counted inside
+each sweep. With ``+sweep_target=1`` the run prints a ``TARGET sweep_time``
+line with the longest sweep that ran while jobs were decoding and the decoder
+load over those sweeps.
+
+Invariant checker
+-----------------
+
+``dv/tb/sx_core_inv_chk.sv`` is bound to ``sx_ldpc_core`` and watches its
+interfaces in every top-level test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Invariant
+     - How it is checked
+   * - ``a_shift_bijection``
+     - the shifter is a bijection on the first Z lanes
+     - each column leaving the network on ``lanes`` must be a cyclic
+       rotation of the first Z logical lanes read from the bank, in the
+       logical order of the repair map (full width only)
+   * - ``a_column_once``
+     - every circular-buffer position takes its LLRs once per transmission
+     - no column is written twice between a bank claim and its load done
+       on ``load``
+   * - ``a_filler_known_zero``
+     - filler positions hold the known-zero value
+     - every filler bit of a loaded code block arrives as +127
+   * - ``a_commit_after_sweep``
+     - a context flips only after a qualifying passing sweep
+     - a commit on ``ctx_commit`` must follow a passing sweep that started
+       after the epoch's last drain report
+   * - ``a_pass_zero_syndrome``, ``a_check_zero_syndrome``
+     - no decode reports success with a nonzero syndrome
+     - a CB_OK bit in a result trailer needs a zero syndrome at the code
+       block's last check request, and a check request that is not final
+       must carry a zero syndrome
+
+Test quality
+------------
+
+``make faultsim`` (outside CI) measures the share of collapsed stuck-at
+faults of one lane and its shifter slice that the stored group test detects,
+following the fault-injection method of "Ultra Low-Cost Defect Protection
+for Microprocessor Pipelines" (section 3.1). The lane and the slice,
+including the slice's repair source selects and its neighbour legs, are
+synthesized by Yosys (``syn/faultsim/synth.ys``) to two-input gates and flip-flops
+of a small library with NanGate pin names (``syn/faultsim/sx_faultsim_cells.lib``),
+which kyupy reads. The ports of group 5, lane 9 are recorded in a top-level
+RTL run from 48 cycles before to 48 cycles after its first group test
+(``dv/tb/sx_fault_record.sv``). ``syn/faultsim/faultsim.py`` collapses the
+faults by gate equivalence, simulates every collapsed fault in its own bit of
+kyupy's logic simulator, cycle by cycle, and counts a fault as detected when
+an output differs from the good machine during the group test. The good
+machine must reproduce the recorded RTL outputs, or the run fails.
+
+The group test drives zero on every leg that comes from outside the group, so
+faults on those legs cannot be detected by it. The figure is given with and
+without them, and the legs that carried no data are listed by the run.
+
+Results
+-------
+
+Results are filled in below from the runs that were made.

@@ -1,0 +1,175 @@
+#!/usr/bin/env python3
+# Top-level fault and repair cases from the reference model
+#
+# The forced lane faults come from the plusargs in dv/tb/fault_tests.txt. A
+# case here holds the jobs and the results that the MAC must end with, which
+# are the fault-free results of the reference model, or outcome 3 for every
+# job when the array is meant to fail before any epoch commits.
+
+import argparse
+import shutil
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+from gen_cases import SEED, Case  # noqa: E402
+from sxmodel import Config  # noqa: E402
+from sxmodel.block import ERR_ARRAY_FAILED, OUTCOME_ARRAY_FAILED  # noqa: E402
+from sxmodel.job import tbs_for  # noqa: E402
+
+FAULT_SEED = SEED + 900
+
+
+class FailedCase(Case):
+    """A case whose array fails before any epoch commits."""
+
+    def run(self):
+        results = super().run()
+        for result in results:
+            if not result.decoded:
+                raise RuntimeError(f"{self.name}: job {result.index} is not decodable")
+            result.outcome = OUTCOME_ARRAY_FAILED
+            result.errors |= ERR_ARRAY_FAILED
+            result.cb_ok = []
+            result.iterations = []
+            result.syndrome_ok = []
+            result.tb_ok = False
+            result.payload = None
+        return results
+
+
+def harq_chain(case, key, a, slot, bg=2, rate=0.5):
+    """New data that fails alone, then three retransmissions on its slot."""
+    case.add(key, a, bg=bg, rv=0, rate=rate, slot=slot, channel="fail", note="fails alone")
+    for rv in (2, 3, 1):
+        case.add(key, a, bg=bg, rv=rv, new_data=False, rate=rate, slot=slot, channel="hard",
+                 note="combines with the committed half")
+
+
+# Fault cases, one per suite so that each run names its case
+def case_zc384():
+    """Full width at Zc 384, one job per epoch on three slots."""
+    case = Case("zc384", FAULT_SEED + 1)
+    case.config = Config(epoch_jobs=2)
+    a = tbs_for(2, 384, 1, "some")
+    case.add("a", a, rv=0, rate=0.5, slot=1, channel="mild")
+    case.add("b", a, rv=0, rate=0.6, slot=2, channel="hard")
+    case.add("c", a, rv=0, rate=0.8, slot=3, channel="fail", note="fails alone")
+    case.add("c", a, rv=2, new_data=False, rate=0.8, slot=3, channel="hard", note="combines")
+    case.add("d", a, rv=0, qm=4, rate=0.5, slot=4, channel="mild")
+    case.add("a2", a, rv=0, rate=0.5, slot=1, channel="clean", note="new data on slot 1")
+    return case
+
+
+def case_zc384_bg1():
+    """Half width with two passes per circulant, BG1 and BG2."""
+    case = Case("zc384_bg1", FAULT_SEED + 2)
+    case.config = Config(epoch_jobs=2)
+    a = tbs_for(2, 384, 1, "some")
+    b = tbs_for(1, 384, 1, "some")
+    case.add("a", b, bg=1, rv=0, rate=0.5, slot=5, channel="mild")
+    case.add("b", b, bg=1, rv=0, rate=0.7, slot=6, channel="fail", note="fails alone")
+    case.add("b", b, bg=1, rv=3, new_data=False, rate=0.7, slot=6, channel="hard", note="combines")
+    case.add("c", a, bg=2, rv=0, rate=0.4, slot=7, channel="hard")
+    return case
+
+
+def case_zc192():
+    """Half width in one pass at Zc 192 and below."""
+    case = Case("zc192", FAULT_SEED + 3)
+    case.config = Config(epoch_jobs=2)
+    for number, zc in enumerate((192, 104, 36, 7)):
+        size = tbs_for(2, zc, 1, "many" if zc < 64 else "some")
+        case.add(number, size, rv=0, rate=0.5, slot=10 + number,
+                 channel=["mild", "hard"][number % 2], note=f"Zc {zc}")
+    case.add(0, tbs_for(2, 192, 1, "some"), rv=2, new_data=False, rate=0.5, slot=10,
+             channel="hard", note="retransmission at Zc 192")
+    return case
+
+
+def case_array_failed():
+    """Every job ends array failed."""
+    case = FailedCase("array_failed", FAULT_SEED + 4)
+    case.config = Config(epoch_jobs=2)
+    for number in range(5):
+        case.add(number, tbs_for(2, 36, 1, "many"), rv=0, rate=0.5, slot=20 + number,
+                 channel="mild")
+    return case
+
+
+def case_harq_chain():
+    """Retransmissions on one HARQ process, one job per epoch."""
+    case = Case("harq_chain", FAULT_SEED + 5)
+    case.config = Config(epoch_jobs=1)
+    harq_chain(case, "x", tbs_for(2, 384, 1, "some"), slot=30, rate=0.7)
+    case.add("y", tbs_for(2, 208, 1, "some"), rv=0, rate=0.5, slot=31, channel="mild")
+    return case
+
+
+def case_short_jobs():
+    """Many short jobs, one per epoch, for the abort order and the cancel race."""
+    case = Case("short_jobs", FAULT_SEED + 6)
+    case.config = Config(epoch_jobs=1)
+    size = tbs_for(2, 36, 1, "many")
+    for number in range(12):
+        case.add(number, size, rv=0, rate=0.5, slot=40 + number % 6,
+                 channel=["clean", "mild"][number % 2])
+    return case
+
+
+def case_proto_queue():
+    """A retransmission queued behind the new data of its slot."""
+    case = Case("proto_queue", FAULT_SEED + 7)
+    case.config = Config(epoch_jobs=1)
+    y = tbs_for(2, 104, 1, "some")
+    case.add("x", y, rv=0, rate=0.5, slot=9, channel="mild", note="committed block X")
+    case.add("y", y, rv=0, rate=0.5, slot=9, channel="fail", note="new data of Y")
+    case.add("y", y, rv=2, new_data=False, rate=0.5, slot=9, channel="hard",
+             note="waits for Y's epoch")
+    case.add("z", y, rv=0, rate=0.5, slot=8, channel="mild")
+    return case
+
+
+def case_sweep_load():
+    """Decoder load near 75 % for the sweep time, at Zc 384 with repetition."""
+    case = Case("sweep_load", FAULT_SEED + 8)
+    case.config = Config(epoch_jobs=4)
+    c = tbs_for(2, 384, 1, "some")
+    for number in range(16):
+        case.add(number, c, rv=0, g=40000, slot=50 + number, max_iter=6, channel="fail",
+                 note="runs every iteration")
+    return case
+
+
+CASES = {
+    "zc384": case_zc384,
+    "zc384_bg1": case_zc384_bg1,
+    "zc192": case_zc192,
+    "array_failed": case_array_failed,
+    "harq_chain": case_harq_chain,
+    "short_jobs": case_short_jobs,
+    "proto_queue": case_proto_queue,
+    "sweep_load": case_sweep_load,
+}
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", type=Path, required=True)
+    parser.add_argument("--suite", required=True, help="a case name, or all")
+    args = parser.parse_args()
+    names = sorted(CASES) if args.suite == "all" else [args.suite]
+    for name in names:
+        if name not in CASES:
+            raise SystemExit(f"gen_fault_cases: no case {name}")
+        target = args.out / name
+        if target.exists():
+            shutil.rmtree(target)
+        print(f"gen_fault_cases: writing case {name}", flush=True)
+        CASES[name]().write(target)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,358 @@
+// Lane fault injector
+
+`ifndef SX_TB_DUT
+
+`define SX_FAULT_CORE sx_tb_top.u_dut.u_core
+
+module sx_fault_inject;
+  import sx_pkg::*;
+  import sx_tb_pkg::*;
+
+  localparam int FAULTS = 3;
+  localparam int LEVELS = 9;
+  localparam int LEVELS_PER_STAGE = 3;
+  localparam int TAP_LANE = 9;
+
+  typedef enum int {
+    NET_NONE,
+    NET_NP_RESULT,
+    NET_SHIFT_OUT,
+    NET_BANK_WRITE,
+    NET_HIGH_TAP,
+    NET_LOW_TAP
+  } net_e;
+
+  typedef enum int {
+    WHEN_START,
+    WHEN_CYCLE,
+    WHEN_COMMIT,
+    WHEN_ABORT,
+    WHEN_PUSH,
+    WHEN_TESTED
+  } when_e;
+
+  logic clk;
+  assign clk = sx_tb_top.clk;
+
+  // Fault list from the plusargs
+  string fault_text[FAULTS];
+  net_e fault_net[FAULTS];
+  int fault_group[FAULTS];
+  int fault_lane[FAULTS];
+  int fault_bit[FAULTS];
+  bit fault_value[FAULTS];
+  when_e fault_when[FAULTS];
+  int fault_count[FAULTS];
+  int fault_delay[FAULTS];
+  bit fault_armed[FAULTS];
+  bit fault_fired[FAULTS];
+  longint unsigned fault_due[FAULTS];
+  int faults;
+  group_mask_t forced_groups;
+
+  // End-of-run expectations
+  bit expect_failed_given;
+  group_mask_t expect_failed;
+  int expect_mode;
+  int expect_aborts;
+  bit checked;
+
+  // One fault applied per cycle
+  logic fire;
+  net_e fire_net;
+  int fire_group;
+  int fire_lane;
+  int fire_bit;
+  bit fire_value;
+
+  // Result stream snooping
+  bit in_packet;
+  int packet_epoch;
+  bit abort_seen;
+  int abort_oldest;
+  int abort_newest;
+  bit expect_next_epoch;
+  bit aborted_epoch[256];
+
+  sx_fault_sweep_mon u_sweep_mon (.clk(clk));
+
+  sx_fault_record u_record (.clk(clk));
+
+  function automatic void split(string text, ref string fields[$]);
+    int start;
+    fields.delete();
+    start = 0;
+    for (int i = 0; i <= text.len(); i++) begin
+      if (i == text.len() || text[i] == ",") begin
+        fields.push_back(text.substr(start, i - 1));
+        start = i + 1;
+      end
+    end
+  endfunction
+
+  function automatic net_e net_of(string name);
+    case (name)
+      "np_result": return NET_NP_RESULT;
+      "shift_out": return NET_SHIFT_OUT;
+      "bank_write": return NET_BANK_WRITE;
+      "high_tap": return NET_HIGH_TAP;
+      "low_tap": return NET_LOW_TAP;
+      default: return NET_NONE;
+    endcase
+  endfunction
+
+  function automatic int when_of(string name);
+    case (name)
+      "start": return WHEN_START;
+      "cycle": return WHEN_CYCLE;
+      "commit": return WHEN_COMMIT;
+      "abort": return WHEN_ABORT;
+      "push": return WHEN_PUSH;
+      "tested": return WHEN_TESTED;
+      default: return -1;
+    endcase
+  endfunction
+
+  // Check that a fault names a net the injector can force
+  function automatic bit placeable(int index);
+    case (fault_net[index])
+      NET_NP_RESULT, NET_SHIFT_OUT, NET_BANK_WRITE:
+      return (fault_lane[index] == 0 || fault_lane[index] == 9) && fault_bit[index] >= 0
+          && fault_bit[index] < POST_W;
+      NET_HIGH_TAP, NET_LOW_TAP:
+      return fault_lane[index] >= 0 && fault_lane[index] < LEVELS
+          && (fault_bit[index] == 1 || fault_bit[index] == 8);
+      default: return 0;
+    endcase
+  endfunction
+
+  // Read +faultN=NET,GROUP,LANE,BIT,VALUE,WHEN,COUNT,DELAY
+  initial begin
+    string fields[$];
+    string mask_text;
+    faults = 0;
+    forced_groups = '0;
+    fire = 0;
+    fire_net = NET_NONE;
+    fire_group = 0;
+    fire_lane = 0;
+    fire_bit = 0;
+    fire_value = 0;
+    checked = 0;
+    in_packet = 0;
+    abort_seen = 0;
+    expect_next_epoch = 0;
+    foreach (aborted_epoch[e]) aborted_epoch[e] = 0;
+    for (int f = 0; f < FAULTS; f++) begin
+      int when;
+      fault_fired[f] = 0;
+      fault_armed[f] = 0;
+      fault_due[f] = 0;
+      fault_net[f] = NET_NONE;
+      if (!$value$plusargs($sformatf("fault%0d=%%s", f + 1), fault_text[f])) continue;
+      split(fault_text[f], fields);
+      if (fields.size() != 8) begin
+        note_error($sformatf("fault%0d=%s: expected 8 fields", f + 1, fault_text[f]));
+        continue;
+      end
+      fault_net[f] = net_of(fields[0]);
+      fault_group[f] = fields[1].atoi();
+      fault_lane[f] = fields[2].atoi();
+      fault_bit[f] = fields[3].atoi();
+      fault_value[f] = fields[4].atoi() != 0;
+      when = when_of(fields[5]);
+      fault_count[f] = fields[6].atoi();
+      fault_delay[f] = fields[7].atoi();
+      if (when < 0 || fault_group[f] < 0 || fault_group[f] >= GROUPS || !placeable(f)) begin
+        note_error($sformatf("fault%0d=%s cannot be placed", f + 1, fault_text[f]));
+        fault_net[f] = NET_NONE;
+        continue;
+      end
+      fault_when[f] = when_e'(when);
+      forced_groups[fault_group[f]] = 1'b1;
+      faults++;
+      $display("fault_inject: fault%0d %s", f + 1, fault_text[f]);
+    end
+    expect_failed_given = $value$plusargs("expect_failed=%h", expect_failed);
+    expect_mode = plusarg_int("expect_mode", -1);
+    expect_aborts = plusarg_int("expect_aborts", -1);
+  end
+
+  // Arm and fire the faults
+  always @(posedge clk) begin
+    fire <= 0;
+    for (int f = 0; f < FAULTS; f++) begin
+      bit reached;
+      if (fault_net[f] == NET_NONE || fault_fired[f]) continue;
+      case (fault_when[f])
+        WHEN_START: reached = 1;
+        WHEN_CYCLE: reached = cycle >= longint'(fault_count[f]);
+        WHEN_COMMIT: reached = sx_tb_top.u_mac.commits >= fault_count[f];
+        WHEN_ABORT: reached = sx_tb_top.u_mac.aborts >= fault_count[f];
+        WHEN_PUSH: reached = sx_tb_top.u_mac.pushes >= fault_count[f];
+        WHEN_TESTED: reached = u_sweep_mon.tested[fault_group[f]] >= fault_count[f];
+        default: reached = 0;
+      endcase
+      if (!fault_armed[f] && reached) begin
+        fault_armed[f] = 1;
+        fault_due[f] = cycle + longint'(fault_delay[f]);
+      end
+      if (fault_armed[f] && cycle >= fault_due[f]) begin
+        fault_fired[f] = 1;
+        fire <= 1;
+        fire_net <= fault_net[f];
+        fire_group <= fault_group[f];
+        fire_lane <= fault_lane[f];
+        fire_bit <= fault_bit[f];
+        fire_value <= fault_value[f];
+        $display("[%0d] fault_inject: forcing fault%0d %s", cycle, f + 1, fault_text[f]);
+        break;
+      end
+    end
+  end
+
+  // Lane nets: node-processor result, shifter output and bank write data
+  for (genvar g = 0; g < GROUPS; g++) begin : g_group
+    for (genvar i = 0; i < 2; i++) begin : g_lane
+      localparam int LANE = i == 0 ? 0 : 9;
+      localparam int PHYSICAL = g * GROUP_LANES + LANE;
+      for (genvar b = 0; b < POST_W; b++) begin : g_bit
+        always @(posedge clk) begin
+          if (fire && fire_group == g && fire_lane == LANE && fire_bit == b) begin
+            case (fire_net)
+              NET_NP_RESULT: begin
+                if (fire_value)
+                  force `SX_FAULT_CORE.u_array.g_group[g].u_group.g_lane[LANE].u_lane.result[b] = 1'b1;
+                else
+                  force `SX_FAULT_CORE.u_array.g_group[g].u_group.g_lane[LANE].u_lane.result[b] = 1'b0;
+              end
+              NET_SHIFT_OUT: begin
+                if (fire_value) force `SX_FAULT_CORE.u_shift.g_lane[PHYSICAL].u_slice.out_data[b] = 1'b1;
+                else force `SX_FAULT_CORE.u_shift.g_lane[PHYSICAL].u_slice.out_data[b] = 1'b0;
+              end
+              NET_BANK_WRITE: begin
+                if (fire_value) force `SX_FAULT_CORE.bank.wr_data[PHYSICAL][b] = 1'b1;
+                else force `SX_FAULT_CORE.bank.wr_data[PHYSICAL][b] = 1'b0;
+              end
+              default: ;
+            endcase
+          end
+        end
+      end
+    end
+
+    // Shifter level outputs of one lane, every level
+    for (genvar k = 0; k < LEVELS; k++) begin : g_level
+      localparam int PHYSICAL = g * GROUP_LANES + TAP_LANE;
+      for (genvar j = 0; j < 2; j++) begin : g_bit
+        localparam int BIT = j == 0 ? 1 : 8;
+        always @(posedge clk) begin
+          if (fire && fire_group == g && fire_lane == k && fire_bit == BIT) begin
+            case (fire_net)
+              NET_HIGH_TAP: begin
+                if (fire_value)
+                  force `SX_FAULT_CORE.u_shift.g_lane[PHYSICAL].u_slice.high_tap[k][BIT] = 1'b1;
+                else force `SX_FAULT_CORE.u_shift.g_lane[PHYSICAL].u_slice.high_tap[k][BIT] = 1'b0;
+              end
+              NET_LOW_TAP: begin
+                if (fire_value)
+                  force `SX_FAULT_CORE.u_shift.g_lane[PHYSICAL].u_slice.low_tap[k][BIT] = 1'b1;
+                else force `SX_FAULT_CORE.u_shift.g_lane[PHYSICAL].u_slice.low_tap[k][BIT] = 1'b0;
+              end
+              default: ;
+            endcase
+          end
+        end
+      end
+    end
+  end
+
+  // Epoch rules on the result stream
+  always @(posedge clk) begin
+    if (sx_tb_top.rst_n && sx_tb_top.res_if.tvalid && sx_tb_top.res_if.tready) begin
+      logic [RES_W-1:0] beat;
+      beat = sx_tb_top.res_if.tdata;
+      if (!in_packet) begin
+        case (int'(beat[3:0]))
+          KIND_RESULT: packet_epoch = int'(beat[23:16]);
+          KIND_COMMIT: begin
+            if (aborted_epoch[beat[23:16]])
+              note_error($sformatf("commit message names aborted epoch %0d", beat[23:16]));
+          end
+          KIND_ABORT: begin
+            abort_seen = 1;
+            abort_oldest = int'(beat[39:32]);
+            abort_newest = int'(beat[23:16]);
+            expect_next_epoch = 1;
+            for (int e = abort_oldest; ; e = (e + 1) % 256) begin
+              aborted_epoch[e] = 1;
+              if (e == abort_newest) break;
+            end
+            $display("[%0d] fault_inject: abort message, epochs %0d to %0d", cycle, abort_oldest,
+                     abort_newest);
+          end
+          default: ;
+        endcase
+      end
+      if (sx_tb_top.res_if.tlast && in_packet && int'(beat[1:0]) == OUTCOME_DECODED) begin
+        if (aborted_epoch[packet_epoch])
+          note_error($sformatf(
+                     "decoded result of aborted epoch %0d after its abort message", packet_epoch));
+        if (expect_next_epoch && packet_epoch != (abort_newest + 1) % 256)
+          note_error($sformatf(
+                     "first epoch after the abort of epochs %0d to %0d is %0d",
+                     abort_oldest,
+                     abort_newest,
+                     packet_epoch
+                     ));
+        expect_next_epoch = 0;
+      end
+      in_packet = !sx_tb_top.res_if.tlast
+          && (in_packet || int'(beat[3:0]) == KIND_RESULT);
+    end
+  end
+
+  // Closing checks once every job is released
+  always @(posedge clk) begin
+    if (!checked && sx_tb_top.u_mac.finished) begin
+      group_mask_t failed;
+      array_mode_e mode;
+      checked = 1;
+      failed = `SX_FAULT_CORE.cfg.failed_groups;
+      mode = `SX_FAULT_CORE.repair.mode;
+      for (int f = 0; f < FAULTS; f++) begin
+        if (fault_net[f] != NET_NONE && !fault_fired[f])
+          note_error($sformatf("fault%0d %s was never forced", f + 1, fault_text[f]));
+      end
+      $display("fault_inject: %0d faults forced, failed groups 0x%07h, mode %0d, %0d aborts",
+               faults, failed, mode, sx_tb_top.u_mac.aborts);
+      if (expect_failed_given && failed != expect_failed)
+        note_error($sformatf("failed groups 0x%07h, expected 0x%07h", failed, expect_failed));
+      if (expect_mode >= 0 && int'(mode) != expect_mode)
+        note_error($sformatf("array mode %0d, expected %0d", mode, expect_mode));
+      if (expect_aborts >= 0 && sx_tb_top.u_mac.aborts < expect_aborts)
+        note_error($sformatf(
+                   "%0d abort messages, expected at least %0d", sx_tb_top.u_mac.aborts, expect_aborts
+                   ));
+      if ((failed & ~forced_groups) != '0)
+        note_error($sformatf("groups 0x%07h failed with no forced fault", failed & ~forced_groups));
+      u_sweep_mon.report(forced_groups, failed);
+    end
+  end
+
+endmodule
+
+`undef SX_FAULT_CORE
+
+`else
+
+// The stand-in has no lanes to force
+module sx_fault_inject;
+  string text;
+  initial begin
+    if ($value$plusargs("fault1=%s", text))
+      sx_tb_pkg::note_error("lane faults need the RTL top, not the stand-in");
+  end
+endmodule
+
+`endif

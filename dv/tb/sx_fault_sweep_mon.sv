@@ -1,0 +1,207 @@
+// Group test signature and sweep time monitor
+
+`ifndef SX_TB_DUT
+
+`define SX_FAULT_CORE sx_tb_top.u_dut.u_core
+
+module sx_fault_sweep_mon (
+    input logic clk
+);
+  import sx_pkg::*;
+  import sx_tb_pkg::*;
+  import sx_sweep_pkg::*;
+
+  localparam real TARGET_CYCLES = 250000.0;
+  localparam int LOAD_SWEEPS_MAX = 256;
+
+  // Per group results
+  int tested[GROUPS];
+  int matched[GROUPS];
+  int mismatched[GROUPS];
+  logic [SWEEP_MISR_W-1:0] last_signature[GROUPS];
+
+  // Group test in progress
+  bit testing;
+  int test_group;
+  int beats;
+  logic [SWEEP_MISR_W-1:0] state;
+
+  // Sweeps and decoder load
+  bit sweeping;
+  bit pass_seen;
+  longint unsigned sweep_start;
+  longint unsigned busy_in_sweep;
+  longint unsigned sweep_length[$];
+  longint unsigned sweep_busy[$];
+  bit sweep_passed[$];
+  bit measure;
+  bit need_all;
+
+  initial begin
+    foreach (tested[g]) begin
+      tested[g] = 0;
+      matched[g] = 0;
+      mismatched[g] = 0;
+      last_signature[g] = '0;
+    end
+    testing = 0;
+    test_group = 0;
+    beats = 0;
+    state = '0;
+    sweeping = 0;
+    pass_seen = 0;
+    sweep_start = 0;
+    busy_in_sweep = 0;
+    measure = plusarg_int("sweep_target", 0) != 0;
+    need_all = plusarg_int("sweep_check", 0) != 0;
+  end
+
+  function automatic logic [SWEEP_MISR_W-1:0] misr_step(logic [SWEEP_MISR_W-1:0] current,
+                                                       logic [SWEEP_RESP_W-1:0] word);
+    logic [SWEEP_MISR_W-1:0] next;
+    next = {current[SWEEP_MISR_W-2:0], 1'b0} ^ word;
+    if (current[SWEEP_MISR_W-1]) next = next ^ SWEEP_MISR_POLY;
+    return next;
+  endfunction
+
+  // Compact the responses of each group test
+  always @(posedge clk) begin
+    if (!sx_tb_top.rst_n) begin
+      testing = 0;
+    end else begin
+      bit active;
+      int group;
+      active = `SX_FAULT_CORE.lane_test.active;
+      group = int'(`SX_FAULT_CORE.lane_test.group);
+      if (active && (!testing || group != test_group)) begin
+        if (testing) finish_test();
+        testing = 1;
+        test_group = group;
+        beats = 0;
+        state = '0;
+      end
+      if (testing && `SX_FAULT_CORE.lane_test.resp_valid) begin
+        state = misr_step(state, {
+                          `SX_FAULT_CORE.lane_test.resp_flags, `SX_FAULT_CORE.lane_test.resp_data
+                          });
+        beats++;
+      end
+      if (testing && !active && !`SX_FAULT_CORE.lane_test.resp_valid) finish_test();
+    end
+  end
+
+  // Close a group test once its last response is in
+  function automatic void finish_test();
+    testing = 0;
+    if (test_group < 0 || test_group >= GROUPS) begin
+      note_error($sformatf("group test of group %0d", test_group));
+      return;
+    end
+    tested[test_group]++;
+    last_signature[test_group] = state;
+    if (beats == SWEEP_BEATS && state == SWEEP_SIGNATURE) begin
+      matched[test_group]++;
+    end else begin
+      mismatched[test_group]++;
+      $display("[%0d] sweep_mon: group %0d gave signature %h after %0d responses, stored %h",
+               cycle, test_group, state, beats, SWEEP_SIGNATURE);
+    end
+  endfunction
+
+  // Time each sweep and count decoder busy cycles inside it
+  always @(posedge clk) begin
+    if (sx_tb_top.rst_n) begin
+      if (sweeping && `SX_FAULT_CORE.cfg.decoder_busy) busy_in_sweep++;
+      if (sweeping && `SX_FAULT_CORE.cfg.sweep_passed) pass_seen = 1;
+      if (!sweeping && `SX_FAULT_CORE.cfg.sweep_active) begin
+        sweeping = 1;
+        sweep_start = cycle;
+        busy_in_sweep = 0;
+        pass_seen = 0;
+      end else if (sweeping && !`SX_FAULT_CORE.cfg.sweep_active) begin
+        sweeping = 0;
+        if (sweep_length.size() < LOAD_SWEEPS_MAX) begin
+          sweep_length.push_back(cycle - sweep_start);
+          sweep_busy.push_back(busy_in_sweep);
+          sweep_passed.push_back(pass_seen || `SX_FAULT_CORE.cfg.sweep_passed);
+        end
+      end
+    end
+  end
+
+  // Closing report, called once every job is released
+  function automatic void report(group_mask_t forced, group_mask_t failed);
+    int covered;
+    covered = 0;
+    for (int g = 0; g < GROUPS; g++) begin
+      if (matched[g] > 0) covered++;
+      if (mismatched[g] > 0 && !forced[g])
+        note_error($sformatf(
+                   "group %0d has no forced fault and gave signature %h, stored %h",
+                   g,
+                   last_signature[g],
+                   SWEEP_SIGNATURE
+                   ));
+      if (mismatched[g] > 0 && !failed[g])
+        note_error($sformatf("group %0d missed the stored signature but is not marked failed", g));
+      if (failed[g] && mismatched[g] == 0)
+        note_error($sformatf("group %0d is marked failed but matched the stored signature", g));
+      if (need_all && !forced[g] && matched[g] == 0)
+        note_error($sformatf("group %0d was never tested with a matching signature", g));
+    end
+    $display("sweep_mon: %0d of %0d groups reproduced the stored signature %h",
+             covered, GROUPS, SWEEP_SIGNATURE);
+    for (int g = 0; g < GROUPS; g++) begin
+      $display("sweep_mon: group %0d tested %0d times, %0d matched, %0d missed", g, tested[g],
+               matched[g], mismatched[g]);
+    end
+    if (need_all)
+      $display("TARGET signature %s %s %0d of %0d groups match the stored signature",
+               sx_tb_top.case_label, covered == GROUPS ? "MET" : "MISSED", covered, GROUPS);
+    report_sweeps();
+  endfunction
+
+  // Sweep time under load, from the sweeps that ran while jobs decoded
+  function automatic void report_sweeps();
+    longint unsigned longest;
+    longint unsigned length_sum;
+    longint unsigned busy_sum;
+    int loaded;
+    for (int i = 0; i < sweep_length.size(); i++) begin
+      $display("MEASURE sweep %0d: %0d cycles, decoder busy %0d cycles (%.1f %%), %s", i,
+               sweep_length[i], sweep_busy[i],
+               sweep_length[i] == 0 ? 0.0 : 100.0 * real'(sweep_busy[i]) / real'(sweep_length[i]),
+               sweep_passed[i] ? "passed" : "ended without a pass");
+    end
+    if (!measure) return;
+
+    // Take the sweeps that saw decoding, and report their load beside the time
+    longest = 0;
+    length_sum = 0;
+    busy_sum = 0;
+    loaded = 0;
+    for (int i = 0; i < sweep_length.size(); i++) begin
+      if (sweep_busy[i] == 0) continue;
+      loaded++;
+      length_sum += sweep_length[i];
+      busy_sum += sweep_busy[i];
+      if (sweep_length[i] > longest) longest = sweep_length[i];
+    end
+    if (loaded == 0) begin
+      $display("TARGET sweep_time %s MISSED not measured: no sweep ran while jobs decoded",
+               sx_tb_top.case_label);
+      return;
+    end
+    $display("MEASURE sweep time: %0d sweeps under load, mean %.0f cycles, longest %0d cycles",
+             loaded, real'(length_sum) / real'(loaded), longest);
+    $display(
+        "TARGET sweep_time %s %s %0d cycles for the longest sweep at %.1f %% decoder load, target 250000",
+        sx_tb_top.case_label, real'(longest) <= TARGET_CYCLES ? "MET" : "MISSED", longest,
+        100.0 * real'(busy_sum) / real'(length_sum));
+  endfunction
+
+endmodule
+
+`undef SX_FAULT_CORE
+
+`endif

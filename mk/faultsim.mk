@@ -1,0 +1,32 @@
+# Stuck-at fault coverage of one lane and its shifter slice (outside CI)
+
+FAULTSIM_BUILD := $(BUILD)/faultsim
+
+.PHONY: faultsim
+
+faultsim:
+	@mkdir -p $(FAULTSIM_BUILD)
+	@if [ ! -x $(FAULT_BUILD)/obj/sim ]; then \
+		echo "faultsim: building sx_tb_top with the port recorder"; \
+		mkdir -p $(FAULT_BUILD); \
+		$(VERILATOR) $(TB_TOP_FLAGS) -Mdir $(FAULT_BUILD)/obj -o sim -f $(TB_TOP_F) $(TB_CHK_F) \
+			-f dv/tb/tb.f --top-module sx_tb_top > $(FAULT_BUILD)/build.log 2>&1 \
+			|| (tail -20 $(FAULT_BUILD)/build.log; echo "FAIL faultsim build"; exit 1); \
+	else \
+		echo "faultsim: using the testbench build in $(FAULT_BUILD)/obj"; \
+	fi
+	@echo "faultsim: recording group 5 lane 9 in a group test"
+	@$(PYTHON) dv/model/gen_fault_cases.py --out $(FAULTSIM_BUILD)/cases --suite zc192
+	@$(FAULT_BUILD)/obj/sim +case=$(FAULTSIM_BUILD)/cases/zc192 +label=faultsim/record \
+		+seed=60 +backpressure=20 +latency=200 +faultsim_record=$(FAULTSIM_BUILD)/vectors.txt \
+		+verilator+rand+reset+2 +verilator+seed+60 > $(FAULTSIM_BUILD)/record.log 2>&1; \
+		grep -E '^(PASS|FAIL) |fault_record' $(FAULTSIM_BUILD)/record.log
+	@test -s $(FAULTSIM_BUILD)/vectors.txt || (echo "FAIL faultsim no vectors recorded"; exit 1)
+	@echo "faultsim: synthesizing the lane and its slice with Yosys"
+	@$(YOSYS) -q -l $(FAULTSIM_BUILD)/synth.log -p "script syn/faultsim/synth.ys; \
+		write_verilog -noattr -noexpr -nohex -nodec $(FAULTSIM_BUILD)/sx_faultsim_lane.v" > /dev/null \
+		|| (tail -20 $(FAULTSIM_BUILD)/synth.log; echo "FAIL faultsim synthesis"; exit 1)
+	@echo "faultsim: simulating stuck-at faults with kyupy"
+	@$(PYTHON) syn/faultsim/faultsim.py --netlist $(FAULTSIM_BUILD)/sx_faultsim_lane.v \
+		--vectors $(FAULTSIM_BUILD)/vectors.txt | tee $(FAULTSIM_BUILD)/faultsim.log
+	@grep -q '^TARGET faultsim' $(FAULTSIM_BUILD)/faultsim.log

@@ -1,0 +1,295 @@
+#!/usr/bin/env python3
+# Stuck-at fault coverage of one lane and its shifter slice under the group test
+#
+# The netlist comes from syn/faultsim/synth.ys and the vectors from a
+# top-level RTL run with +faultsim_record (dv/tb/sx_fault_record.sv). Every
+# collapsed stuck-at fault is simulated in its own bit of kyupy's
+# bit-parallel logic simulator, all faults at once, cycle by cycle, and a
+# fault counts as detected when an output differs from the good machine in a
+# cycle of the group test.
+
+import argparse
+import collections
+import sys
+
+import numpy as np
+from kyupy import verilog
+from kyupy.logic_sim import LogicSim
+from kyupy.techlib import NANGATE45
+
+TARGET = 95.0
+
+# Recorded fields in the order of dv/tb/sx_fault_record.sv
+FIELDS = [
+    "in_data", "used", "high_far", "high_none", "low_far", "low_none", "high_shift", "low_shift",
+    "take_high", "inject", "load_first", "load_second", "test_data", "test_data_late",
+    "high_tap", "low_tap", "high_near", "high_far_data", "low_near", "low_far_data", "out_data",
+    "column", "a_index", "a_iter0", "a_fresh", "a_offset", "stored", "own_state", "b_update",
+    "b_first", "b_iter0", "b_index", "b_slot", "b_offset", "sign_old",
+    "q_word", "c_source", "q_ram", "c_index", "c_slot", "c_follow", "result_select", "q_sign",
+    "result", "flag", "store_slot", "store_state", "parity_slot", "parity",
+]
+LEGS = ("high_near", "high_far_data", "low_near", "low_far_data")
+RESPONSE = ("result", "flag")
+
+# Equivalent stuck-at faults of a gate: (input value, output value) pairs
+EQUIVALENT = {
+    "BUF": [(0, 0), (1, 1)],
+    "INV": [(0, 1), (1, 0)],
+    "AND": [(0, 0)],
+    "NAND": [(0, 1)],
+    "OR": [(1, 1)],
+    "NOR": [(1, 0)],
+}
+
+
+def port_bits(circuit):
+    """Map a port name to its io node indices, bit 0 first."""
+    ports = collections.defaultdict(dict)
+    for index, node in enumerate(circuit.io_nodes):
+        name = node.name
+        if name.endswith("]"):
+            base, bit = name[:-1].split("[")
+            ports[base][int(bit)] = index
+        else:
+            ports[name][0] = index
+    return {name: [bits[b] for b in sorted(bits)] for name, bits in ports.items()}
+
+
+def read_vectors(path):
+    rows = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            if line.startswith("#") or not line.strip():
+                continue
+            fields = line.split()
+            if len(fields) != len(FIELDS) + 1:
+                raise SystemExit(f"faultsim: {path}:{number}: {len(fields)} fields, expected {len(FIELDS) + 1}")
+            rows.append((int(fields[0]), [int(f, 16) for f in fields[1:]]))
+    if not rows:
+        raise SystemExit(f"faultsim: {path} holds no cycles")
+    return rows
+
+
+class UnionFind:
+    def __init__(self):
+        self.parent = {}
+
+    def find(self, item):
+        self.parent.setdefault(item, item)
+        while self.parent[item] != item:
+            self.parent[item] = self.parent[self.parent[item]]
+            item = self.parent[item]
+        return item
+
+    def union(self, a, b):
+        a, b = self.find(a), self.find(b)
+        if a != b:
+            self.parent[max(a, b)] = min(a, b)
+
+
+def gate_family(kind):
+    kind = kind.upper()
+    for family in ("NAND", "NOR", "AND", "OR", "INV", "BUF"):
+        if kind.startswith(family):
+            return family
+    return None
+
+
+def collapse(circuit, sites):
+    """Equivalence classes of the stuck-at faults on the given lines."""
+    classes = UnionFind()
+    for line in sites:
+        for value in (0, 1):
+            classes.find((line.index, value))
+    for node in circuit.nodes:
+        if node.kind == "__fork__" and len(node.outs) == 1 and node.outs[0] is not None:
+            for value in (0, 1):
+                classes.union((node.ins[0].index, value), (node.outs[0].index, value))
+            continue
+        family = gate_family(node.kind)
+        if family is None or not node.outs or node.outs[0] is None:
+            continue
+        out = node.outs[0]
+        for line in node.ins:
+            if line is None:
+                continue
+            for vin, vout in EQUIVALENT[family]:
+                classes.union((line.index, vin), (out.index, vout))
+    groups = collections.defaultdict(list)
+    for line in sites:
+        for value in (0, 1):
+            groups[classes.find((line.index, value))].append((line.index, value))
+    return list(groups.values())
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--netlist", required=True)
+    parser.add_argument("--vectors", required=True)
+    parser.add_argument("--misses", type=int, default=40, help="undetected faults to list")
+    args = parser.parse_args()
+
+    # Netlist
+    print(f"faultsim: reading {args.netlist}", flush=True)
+    circuit = verilog.load(args.netlist, tlib=NANGATE45)
+    for node in circuit.nodes:
+        if node.kind.upper().startswith("MUX2_"):
+            node.kind = "MUX21"
+    ports = port_bits(circuit)
+    for name in FIELDS:
+        if name not in ports:
+            raise SystemExit(f"faultsim: port {name} missing from the netlist")
+    print(f"faultsim: {len(circuit.nodes)} nodes, {len(circuit.lines)} lines, "
+          f"{sum(1 for n in circuit.nodes if 'DFF' in n.kind.upper())} flip-flops", flush=True)
+
+    # Fault sites: every line except the clock net
+    clock = set()
+    pending = [circuit.io_nodes[ports["clk"][0]]]
+    while pending:
+        node = pending.pop()
+        for line in node.outs:
+            if line is None or line.index in clock:
+                continue
+            clock.add(line.index)
+            if line.reader.kind == "__fork__":
+                pending.append(line.reader)
+    sites = [line for line in circuit.lines if line.index not in clock]
+    classes = collapse(circuit, sites)
+    print(f"faultsim: {2 * len(sites)} stuck-at faults on {len(sites)} lines "
+          f"({len(clock)} clock lines left out), {len(classes)} after equivalence collapsing", flush=True)
+
+    # Vectors
+    rows = read_vectors(args.vectors)
+    observed = sum(observe for observe, _ in rows)
+    print(f"faultsim: {len(rows)} cycles recorded, {observed} in the group test", flush=True)
+
+    # One simulation bit per collapsed fault, bit 0 is the good machine
+    sims = len(classes) + 1
+    simulator = LogicSim(circuit, sims=sims, m=2)
+    nbytes = simulator.c.shape[-1]
+    masks = {}
+    for number, members in enumerate(classes):
+        line, value = members[0]
+        slot = number + 1
+        entry = masks.setdefault(line, [np.zeros(nbytes, np.uint8), np.zeros(nbytes, np.uint8)])
+        entry[value][slot >> 3] |= np.uint8(1 << (slot & 7))
+
+    def inject(line, values):
+        entry = masks.get(line)
+        if entry is not None:
+            values &= ~entry[0]
+            values |= entry[1]
+
+    inputs = [name for name in FIELDS if len(circuit.io_nodes[ports[name][0]].ins) == 0]
+    outputs = [name for name in FIELDS if name not in inputs]
+    field_index = {name: i for i, name in enumerate(FIELDS)}
+    s_index = {node: i for i, node in enumerate(circuit.s_nodes)}
+
+    # Leg inputs that never carry data in the group test
+    idle_legs = []
+    for name in LEGS:
+        for bit, io in enumerate(ports[name]):
+            if all(not (values[field_index[name]] >> bit) & 1 for observe, values in rows if observe):
+                idle_legs.append((name, bit, io))
+    idle_lines = set()
+    for _, _, io in idle_legs:
+        pending = [circuit.io_nodes[io]]
+        while pending:
+            node = pending.pop()
+            for line in node.outs:
+                if line is None or line.index in idle_lines:
+                    continue
+                idle_lines.add(line.index)
+                if line.reader.kind == "__fork__":
+                    pending.append(line.reader)
+
+    detected_any = np.zeros(sims, dtype=bool)
+    detected_response = np.zeros(sims, dtype=bool)
+    good_mismatch = collections.Counter()
+    all_ones = np.full(nbytes, 255, np.uint8)
+    zeros = np.zeros(nbytes, np.uint8)
+    simulator.s[0, :, 0, :] = 0
+    for cycle, (observe, values) in enumerate(rows):
+        for name in inputs:
+            value = values[field_index[name]]
+            for bit, io in enumerate(ports[name]):
+                simulator.s[0, s_index[circuit.io_nodes[io]], 0, :] = all_ones if (value >> bit) & 1 else zeros
+        simulator.s_to_c()
+        simulator.c_prop(inject_cb=inject)
+        simulator.c_to_s()
+        if observe:
+            for name in outputs:
+                recorded = values[field_index[name]]
+                for bit, io in enumerate(ports[name]):
+                    got = simulator.s[1, s_index[circuit.io_nodes[io]], 0, :]
+                    bits = np.unpackbits(got, bitorder="little")[:sims].astype(bool)
+                    if bits[0] != bool((recorded >> bit) & 1):
+                        good_mismatch[name] += 1
+                    differ = bits != bits[0]
+                    detected_any |= differ
+                    if name in RESPONSE:
+                        detected_response |= differ
+        simulator.s_ppo_to_ppi()
+        if cycle % 50 == 0:
+            print(f"faultsim: cycle {cycle} of {len(rows)}, {int(detected_any[1:].sum())} faults detected so far",
+                  flush=True)
+
+    if good_mismatch:
+        for name, count in sorted(good_mismatch.items()):
+            print(f"faultsim: good machine differs from the RTL on {name} in {count} bit-cycles")
+        print("FAIL faultsim the gate netlist does not reproduce the recorded RTL outputs")
+        return 1
+
+    # Figures
+    def share(detected, keep):
+        chosen = [n for n in range(len(classes)) if keep(classes[n])]
+        hits = sum(1 for n in chosen if detected[n + 1])
+        return hits, len(chosen)
+
+    with_legs = lambda members: True  # noqa: E731
+    without_legs = lambda members: not any(line in idle_lines for line, _ in members)  # noqa: E731
+    figures = [
+        ("all outputs, with cross-group legs", share(detected_any, with_legs)),
+        ("all outputs, without cross-group legs", share(detected_any, without_legs)),
+        ("lane result and flag only, with cross-group legs", share(detected_response, with_legs)),
+        ("lane result and flag only, without cross-group legs", share(detected_response, without_legs)),
+    ]
+    print(f"faultsim: {len(idle_legs)} leg input bits carry no data in the group test: "
+          + ", ".join(sorted({f"{name}[level {bit // 10}]" for name, bit, _ in idle_legs})))
+    for label, (hits, total) in figures:
+        print(f"MEASURE faultsim {label}: {hits} of {total} collapsed faults detected, "
+              f"{100.0 * hits / max(total, 1):.2f} %")
+    hits, total = figures[0][1]
+    percent = 100.0 * hits / max(total, 1)
+    print(f"TARGET faultsim lane_and_slice {'MET' if percent >= TARGET else 'MISSED'} "
+          f"{percent:.2f} % of collapsed stuck-at faults detected, target {TARGET:.0f} %")
+
+    # Undetected faults by the cell that drives the faulty line
+    line_driver = {line.index: line.driver for line in circuit.lines}
+    missed = collections.Counter()
+    examples = []
+    for number, members in enumerate(classes):
+        if detected_any[number + 1]:
+            continue
+        line, value = members[0]
+        driver = line_driver[line]
+        kind = driver.kind
+        if kind in ("input", "output") or driver in s_index and "DFF" not in kind.upper():
+            kind = f"port {driver.name}"
+        elif kind == "__fork__":
+            source = driver.ins[0].driver
+            kind = f"fanout of {source.name if source.kind in ('input', 'output') else source.kind}"
+        missed[kind] += 1
+        if len(examples) < args.misses:
+            examples.append(f"line {line} sa{value} driven by {driver.kind} {driver.name}")
+    print("faultsim: undetected collapsed faults by driver:")
+    for kind, count in missed.most_common():
+        print(f"faultsim:   {count:6d}  {kind}")
+    for text in examples:
+        print(f"faultsim: missed {text}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

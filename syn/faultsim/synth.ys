@@ -1,0 +1,14 @@
+# Lane and shifter slice to simple gates for kyupy
+read_liberty -lib syn/faultsim/sx_faultsim_cells.lib
+read_slang -D SYNTHESIS rtl/pkg/sx_pkg.sv rtl/np/sx_np_pkg.sv rtl/shift/sx_shift_slice.sv rtl/np/sx_np_lane.sv syn/faultsim/sx_faultsim_lane.sv --top sx_faultsim_lane
+hierarchy -top sx_faultsim_lane
+synth -flatten -top sx_faultsim_lane
+dfflegalize -cell $_DFF_P_ x
+techmap
+opt -full
+dfflibmap -liberty syn/faultsim/sx_faultsim_cells.lib
+abc -liberty syn/faultsim/sx_faultsim_cells.lib
+hilomap -hicell LOGIC1_X1 Z -locell LOGIC0_X1 Z
+opt_clean -purge
+stat -liberty syn/faultsim/sx_faultsim_cells.lib
+check -assert
