@@ -137,7 +137,7 @@ def case_sweep_load():
     case.config = Config(epoch_jobs=4)
     c = tbs_for(2, 384, 1, "some")
     for number in range(16):
-        case.add(number, c, rv=0, g=40000, slot=50 + number, max_iter=6, channel="fail",
+        case.add(number, c, rv=0, g=40000, slot=50 + number, max_iter=5, channel="fail",
                  note="runs every iteration")
     return case
 

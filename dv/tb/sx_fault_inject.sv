@@ -74,6 +74,10 @@ module sx_fault_inject;
   bit expect_next_epoch;
   bit aborted_epoch[256];
 
+  // Assertions held off while a forced shifter fault is in use
+  bit asserts_off;
+  group_mask_t shifter_groups;
+
   sx_fault_sweep_mon u_sweep_mon (.clk(clk));
 
   sx_fault_record u_record (.clk(clk));
@@ -139,6 +143,8 @@ module sx_fault_inject;
     fire_bit = 0;
     fire_value = 0;
     checked = 0;
+    asserts_off = 0;
+    shifter_groups = '0;
     in_packet = 0;
     abort_seen = 0;
     expect_next_epoch = 0;
@@ -200,6 +206,19 @@ module sx_fault_inject;
       if (fault_armed[f] && cycle >= fault_due[f]) begin
         fault_fired[f] = 1;
         fire <= 1;
+
+        // The shift network's own checkers see a forced shifter bit as a
+        // broken rotation, so every assertion is held off until the group is
+        // mapped out. Verilator applies $assertoff to the whole model.
+        if (fault_net[f] inside {NET_SHIFT_OUT, NET_HIGH_TAP, NET_LOW_TAP}) begin
+          shifter_groups[fault_group[f]] = 1'b1;
+          if (!asserts_off) begin
+            $assertoff;
+            asserts_off = 1;
+            $display("[%0d] fault_inject: assertions off until group %0d is mapped out", cycle,
+                     fault_group[f]);
+          end
+        end
         fire_net <= fault_net[f];
         fire_group <= fault_group[f];
         fire_lane <= fault_lane[f];
@@ -208,6 +227,18 @@ module sx_fault_inject;
         $display("[%0d] fault_inject: forcing fault%0d %s", cycle, f + 1, fault_text[f]);
         break;
       end
+    end
+  end
+
+  // Turn the assertions back on once every faulty shifter group is out of use
+  always @(posedge clk) begin
+    if (asserts_off && sx_tb_top.rst_n
+        && ((shifter_groups & `SX_FAULT_CORE.repair.group_enable) == '0
+            || `SX_FAULT_CORE.repair.mode == MODE_FAILED)) begin
+      $asserton;
+      asserts_off = 0;
+      $display("[%0d] fault_inject: assertions on, groups 0x%07h mapped out", cycle,
+               shifter_groups);
     end
   end
 
@@ -326,6 +357,8 @@ module sx_fault_inject;
       end
       $display("fault_inject: %0d faults forced, failed groups 0x%07h, mode %0d, %0d aborts",
                faults, failed, mode, sx_tb_top.u_mac.aborts);
+      if (asserts_off)
+        note_error($sformatf("assertions still off: groups 0x%07h never mapped out", shifter_groups));
       if (expect_failed_given && failed != expect_failed)
         note_error($sformatf("failed groups 0x%07h, expected 0x%07h", failed, expect_failed));
       if (expect_mode >= 0 && int'(mode) != expect_mode)

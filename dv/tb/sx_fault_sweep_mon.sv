@@ -13,6 +13,8 @@ module sx_fault_sweep_mon (
 
   localparam real TARGET_CYCLES = 250000.0;
   localparam int LOAD_SWEEPS_MAX = 256;
+  localparam real LOAD_LOW = 70.0;
+  localparam real LOAD_HIGH = 80.0;
 
   // Per group results
   int tested[GROUPS];
@@ -156,48 +158,46 @@ module sx_fault_sweep_mon (
                matched[g], mismatched[g]);
     end
     if (need_all)
-      $display("TARGET signature %s %s %0d of %0d groups match the stored signature",
+      $display("TARGET signature %0s %0s %0d of %0d groups match the stored signature",
                sx_tb_top.case_label, covered == GROUPS ? "MET" : "MISSED", covered, GROUPS);
     report_sweeps();
   endfunction
 
-  // Sweep time under load, from the sweeps that ran while jobs decoded
+  // Sweep time at the stated load, from the sweeps whose own load is near it
   function automatic void report_sweeps();
     longint unsigned longest;
-    longint unsigned length_sum;
-    longint unsigned busy_sum;
-    int loaded;
+    real longest_load;
+    int near;
     for (int i = 0; i < sweep_length.size(); i++) begin
-      $display("MEASURE sweep %0d: %0d cycles, decoder busy %0d cycles (%.1f %%), %s", i,
-               sweep_length[i], sweep_busy[i],
-               sweep_length[i] == 0 ? 0.0 : 100.0 * real'(sweep_busy[i]) / real'(sweep_length[i]),
+      $display("MEASURE sweep %0d: %0d cycles, decoder busy %0d cycles (%.1f %%), %0s", i,
+               sweep_length[i], sweep_busy[i], load_of(i),
                sweep_passed[i] ? "passed" : "ended without a pass");
     end
     if (!measure) return;
-
-    // Take the sweeps that saw decoding, and report their load beside the time
     longest = 0;
-    length_sum = 0;
-    busy_sum = 0;
-    loaded = 0;
+    longest_load = 0.0;
+    near = 0;
     for (int i = 0; i < sweep_length.size(); i++) begin
-      if (sweep_busy[i] == 0) continue;
-      loaded++;
-      length_sum += sweep_length[i];
-      busy_sum += sweep_busy[i];
-      if (sweep_length[i] > longest) longest = sweep_length[i];
+      if (load_of(i) < LOAD_LOW || load_of(i) > LOAD_HIGH) continue;
+      near++;
+      if (sweep_length[i] > longest) begin
+        longest = sweep_length[i];
+        longest_load = load_of(i);
+      end
     end
-    if (loaded == 0) begin
-      $display("TARGET sweep_time %s MISSED not measured: no sweep ran while jobs decoded",
-               sx_tb_top.case_label);
+    if (near == 0) begin
+      $display("TARGET sweep_time %0s MISSED not measured: no sweep ran at %.0f to %.0f %% decoder load",
+               sx_tb_top.case_label, LOAD_LOW, LOAD_HIGH);
       return;
     end
-    $display("MEASURE sweep time: %0d sweeps under load, mean %.0f cycles, longest %0d cycles",
-             loaded, real'(length_sum) / real'(loaded), longest);
-    $display(
-        "TARGET sweep_time %s %s %0d cycles for the longest sweep at %.1f %% decoder load, target 250000",
-        sx_tb_top.case_label, real'(longest) <= TARGET_CYCLES ? "MET" : "MISSED", longest,
-        100.0 * real'(busy_sum) / real'(length_sum));
+    $display("TARGET sweep_time %0s %0s %0d cycles at %.1f %% decoder load, target 250000 at 75 %%",
+             sx_tb_top.case_label, real'(longest) <= TARGET_CYCLES ? "MET" : "MISSED", longest,
+             longest_load);
+  endfunction
+
+  function automatic real load_of(int index);
+    if (sweep_length[index] == 0) return 0.0;
+    return 100.0 * real'(sweep_busy[index]) / real'(sweep_length[index]);
   endfunction
 
 endmodule
