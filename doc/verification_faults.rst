@@ -217,4 +217,101 @@ without them, and the legs that carried no data are listed by the run.
 Results
 -------
 
-Results are filled in below from the runs that were made.
+Figures from ``make test-faults`` were taken with the same build and runner
+called by hand on a heavily loaded machine. The targets are the
+requirements' figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Measured
+     - Target
+     - Make target
+   * - groups reproducing the stored signature on the real shift network and
+       array, spare included
+     - 25 of 25
+     - 25 of 25
+     - ``make test-faults`` (``zc384/sweep_signature``)
+   * - sweep time at about 75 % decoder load
+     - SWEEP_TIME_FIGURE
+     - 250,000 cycles
+     - ``make test-faults`` (``sweep_load/sweep_time``)
+   * - collapsed stuck-at faults of one lane and its shifter slice detected
+     - 61.41 % of 9,384 (63.60 % without the idle legs)
+     - 95 %
+     - ``make faultsim``
+
+In the first run of the sweep case, with 6 iterations a job, the one sweep
+that ran while jobs decoded took 20,677 cycles at 86.2 % decoder load.
+
+The fault cases gave the outcomes below. ``dv/known_issues.txt`` lists every
+run that fails, with its reason.
+
+RUN_TABLE
+
+Findings
+~~~~~~~~
+
+- A stuck bit on one lane's LLR store write data is not found by any group
+  test, because the stored vectors enter at the shift network and leave at
+  the array. In ``zc384/spare_bank_write`` (group 11, lane 9, bit 8 stuck at
+  one from the start, seed 36) epoch 0 commits and job 0's payload beat 1
+  arrives as ``...3a1a87d1...`` where the reference model gives
+  ``...3a1e87d1...``. The bank path of a lane is therefore a place where a
+  defect reaches committed state.
+- After the array fails, every job ends with outcome 3 as specified, but
+  STATUS.OUTSTANDING still reads 1 at the end of ``array_failed``
+  (STATUS 0x00090301, seed 40), where the specification frees a handle when
+  its job reaches a final state.
+- A forced shifter bit fires the shift network's own bijection assertion
+  until the group is mapped out. The injector holds every assertion off for
+  that time (Verilator's ``$assertoff`` takes no scope), so the port checker
+  and the invariant checker are also off between the fault and the repair.
+
+Test quality
+~~~~~~~~~~~~
+
+The synthesized lane and slice have 2,860 cells, 190 of them flip-flops, and
+18,872 stuck-at faults on 9,436 lines (the 191 clock lines are left out),
+9,384 after equivalence collapsing. The recording covers 206 cycles, 158 of
+them in the group test. Of the neighbour legs, 184 input bits carry no data
+in the group test: the far legs at every level but the first three of the
+high side, and the near legs from level 5 up on the high side and from
+level 4 up on the low side.
+
+.. list-table:: ``make faultsim``
+   :header-rows: 1
+
+   * - Outputs observed
+     - With the idle legs
+     - Without the idle legs
+   * - every output of the lane and the slice
+     - 5,763 of 9,384 (61.41 %)
+     - 5,734 of 9,016 (63.60 %)
+   * - lane result and flag only
+     - 3,203 of 9,384 (34.13 %)
+     - 3,203 of 9,016 (35.53 %)
+
+The target is missed. Most undetected faults sit in flip-flops and their
+fanout (786) and in the gates of the lane's state that the group test never
+reads back. Note that the figure is not yet trusted: kyupy's good machine
+agrees with the recorded RTL at every output of the slice, but it differs at
+up to a third of the lane's output bit-cycles, while an Icarus run of the
+same netlist with four-valued logic agrees with the RTL at every point where
+its value is known. Two runs before the hash seed was fixed gave 60.33 % and
+61.41 %.
+
+What was not run
+~~~~~~~~~~~~~~~~
+
+- The abort-acknowledge race with a push between the abort message and
+  ABORT_ACK, because the MAC model holds its pushes in that window. Jobs
+  pushed between the sweep failure and the abort message are cancelled in
+  ``short_jobs/abort_queued``.
+- Seven of the protocol-model cases (listed in ``dv/known_issues.txt``),
+  which need EPOCH_CLOSE between pushes, a held result stream or held write
+  responses. ``proto_epoch_number_after_abort`` is checked by the injector's
+  epoch rule in every run with an abort.
+- The bijection check in half width, where the invariant checker skips the
+  columns and counts them.

@@ -27,6 +27,6 @@ faultsim:
 		write_verilog -noattr -noexpr -nohex -nodec $(FAULTSIM_BUILD)/sx_faultsim_lane.v" > /dev/null \
 		|| (tail -20 $(FAULTSIM_BUILD)/synth.log; echo "FAIL faultsim synthesis"; exit 1)
 	@echo "faultsim: simulating stuck-at faults with kyupy"
-	@$(PYTHON) syn/faultsim/faultsim.py --netlist $(FAULTSIM_BUILD)/sx_faultsim_lane.v \
+	@PYTHONHASHSEED=0 $(PYTHON) syn/faultsim/faultsim.py --netlist $(FAULTSIM_BUILD)/sx_faultsim_lane.v \
 		--vectors $(FAULTSIM_BUILD)/vectors.txt | tee $(FAULTSIM_BUILD)/faultsim.log
 	@grep -q '^TARGET faultsim' $(FAULTSIM_BUILD)/faultsim.log
