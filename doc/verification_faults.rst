@@ -234,7 +234,7 @@ requirements' figures.
      - 25 of 25
      - ``make test-faults`` (``zc384/sweep_signature``)
    * - sweep time at about 75 % decoder load
-     - SWEEP_TIME_FIGURE
+     - 20,677 cycles at 86.2 % load (first run); the case now runs 5 iterations a job to come nearer 75 %
      - 250,000 cycles
      - ``make test-faults`` (``sweep_load/sweep_time``)
    * - collapsed stuck-at faults of one lane and its shifter slice detected
@@ -248,7 +248,59 @@ that ran while jobs decoded took 20,677 cycles at 86.2 % decoder load.
 The fault cases gave the outcomes below. ``dv/known_issues.txt`` lists every
 run that fails, with its reason.
 
-RUN_TABLE
+.. list-table:: First run of the fault list, before the assertions were held off
+   :header-rows: 1
+
+   * - Run
+     - Outcome
+   * - ``zc384/sweep_signature``
+     - passed, 25 of 25 groups match
+   * - ``sweep_load/sweep_time``
+     - passed, see the sweep time
+   * - ``zc384/spare_np_result``
+     - passed: one abort, group 5 failed, full width
+   * - ``zc384/spare_shift_out``
+     - failed on the shift network's bijection assertion
+   * - ``zc384/spare_itself``
+     - passed: group 24 failed, full width
+   * - ``zc384/spare_bank_write``
+     - failed: wrong bits committed
+   * - ``zc384_bg1/half_two_pass``
+     - failed on the shift network's bijection assertion
+   * - ``zc192/half_one_pass``
+     - passed: half width
+   * - ``zc192/half_second_later``
+     - passed: half width
+   * - ``array_failed/array_failed``
+     - failed: STATUS.OUTSTANDING 1 at the end, every result as specified
+   * - ``harq_chain/after_spares_retx``
+     - passed
+   * - ``zc384/after_spares_epoch``
+     - passed
+   * - ``harq_chain/retx_fault``
+     - passed
+   * - ``harq_chain/retx_fault_late``
+     - failed on the shift network's bijection assertion
+   * - ``short_jobs/abort_queued``
+     - passed
+   * - ``short_jobs/abort_after_commit``
+     - passed
+   * - ``short_jobs/abort_two_epochs``
+     - failed on the shift network's bijection assertion
+   * - ``zc384/shift_stage0``
+     - failed on the shift network's bijection assertion
+   * - ``zc384/shift_stage1``
+     - failed on the shift network's bijection assertion
+   * - ``zc192/shift_stage2``
+     - failed on the shift network's bijection assertion
+   * - ``proto_queue/abort_cancels_queued``
+     - passed
+   * - ``zc384/fault_after_group_test``
+     - passed
+
+That run gave 15 passing and 9 failing result lines (22 runs and two
+target lines). The seven runs with a forced shifter bit were changed to hold
+the assertions off and have not been run since.
 
 Findings
 ~~~~~~~~
