@@ -234,7 +234,7 @@ requirements' figures.
      - 25 of 25
      - ``make test-faults`` (``zc384/sweep_signature``)
    * - sweep time at about 75 % decoder load
-     - 20,677 cycles at 86.2 % load (first run); the case now runs 5 iterations a job to come nearer 75 %
+     - not measured at 75 %: 17,687 cycles at 83.8 % load
      - 250,000 cycles
      - ``make test-faults`` (``sweep_load/sweep_time``)
    * - collapsed stuck-at faults of one lane and its shifter slice detected
@@ -242,13 +242,15 @@ requirements' figures.
      - 95 %
      - ``make faultsim``
 
-In the first run of the sweep case, with 6 iterations a job, the one sweep
-that ran while jobs decoded took 20,677 cycles at 86.2 % decoder load.
+The one sweep that ran while jobs decoded took 17,687 cycles at 83.8 %
+decoder load with 5 iterations a job, and 20,677 cycles at 86.2 % with 6
+iterations a job. Neither lies in the window of 70 to 80 % that the target
+line accepts, so the target reads as not measured.
 
 The fault cases gave the outcomes below. ``dv/known_issues.txt`` lists every
 run that fails, with its reason.
 
-.. list-table:: First run of the fault list, before the assertions were held off
+.. list-table:: Outcomes of the fault list
    :header-rows: 1
 
    * - Run
@@ -256,17 +258,17 @@ run that fails, with its reason.
    * - ``zc384/sweep_signature``
      - passed, 25 of 25 groups match
    * - ``sweep_load/sweep_time``
-     - passed, see the sweep time
+     - passed, sweep time not measured at 75 % load
    * - ``zc384/spare_np_result``
      - passed: one abort, group 5 failed, full width
    * - ``zc384/spare_shift_out``
-     - failed on the shift network's bijection assertion
+     - passed: group 0 failed, full width
    * - ``zc384/spare_itself``
      - passed: group 24 failed, full width
    * - ``zc384/spare_bank_write``
      - failed: wrong bits committed
    * - ``zc384_bg1/half_two_pass``
-     - failed on the shift network's bijection assertion
+     - passed: half width
    * - ``zc192/half_one_pass``
      - passed: half width
    * - ``zc192/half_second_later``
@@ -280,27 +282,27 @@ run that fails, with its reason.
    * - ``harq_chain/retx_fault``
      - passed
    * - ``harq_chain/retx_fault_late``
-     - failed on the shift network's bijection assertion
+     - passed
    * - ``short_jobs/abort_queued``
      - passed
    * - ``short_jobs/abort_after_commit``
      - passed
    * - ``short_jobs/abort_two_epochs``
-     - failed on the shift network's bijection assertion
+     - passed
    * - ``zc384/shift_stage0``
-     - failed on the shift network's bijection assertion
+     - passed: only group 9 failed
    * - ``zc384/shift_stage1``
-     - failed on the shift network's bijection assertion
+     - failed: wrong bits committed
    * - ``zc192/shift_stage2``
-     - failed on the shift network's bijection assertion
+     - failed: wrong bits committed
    * - ``proto_queue/abort_cancels_queued``
      - passed
    * - ``zc384/fault_after_group_test``
      - passed
 
-That run gave 15 passing and 9 failing result lines (22 runs and two
-target lines). The seven runs with a forced shifter bit were changed to hold
-the assertions off and have not been run since.
+The run gave 19 passing and 5 failing result lines (22 runs and two target
+lines). The build was made before the last merge of the main branch, which changed
+the layer-order ROM, and the runs were not repeated after it.
 
 Findings
 ~~~~~~~~
@@ -316,6 +318,13 @@ Findings
   STATUS.OUTSTANDING still reads 1 at the end of ``array_failed``
   (STATUS 0x00090301, seed 40), where the specification frees a handle when
   its job reaches a final state.
+- A stuck level output of a shifter slice in stage 1 or 2 (``shift_stage1``,
+  level 4, seed 49, and ``shift_stage2``, level 7, seed 50) passes every group
+  test and epoch 0 commits wrong decoded bits. The level outputs at those
+  levels feed lanes of other groups, and the group test feeds zero on every
+  leg from outside the group under test, so neither group's test sees the
+  fault. A stage-0 fault (``shift_stage0``, level 1) is found and charged to
+  its own group.
 - A forced shifter bit fires the shift network's own bijection assertion
   until the group is mapped out. The injector holds every assertion off for
   that time (Verilator's ``$assertoff`` takes no scope), so the port checker
