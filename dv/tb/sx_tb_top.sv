@@ -573,4 +573,5 @@ module sx_tb_top;
     $finish;
   end
 
+  sx_fault_inject u_fault_inject ();
 endmodule
