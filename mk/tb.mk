@@ -52,15 +52,20 @@ test-bfm:
 	@cat $(RESULTS)/test-bfm.txt
 	@! grep -q '^FAIL' $(RESULTS)/test-bfm.txt
 
-# Build the top-level testbench once; the runs below share it
+# Build the top-level testbench once; test-top, test-top-long and test-faults
+# share it, and a build newer than every source is kept
 tb-top-build:
-	@rm -rf $(TB_BUILD)/top/obj
 	@mkdir -p $(TB_BUILD)/top
-	@echo "tb-top-build: building sx_tb_top on $(TB_TOP_F), iteration probe: $(or $(TB_ITER_PROBE),absent)"
-	@if ! $(VERILATOR) $(TB_TOP_FLAGS) -Mdir $(TB_BUILD)/top/obj -o sim -f $(TB_TOP_F) $(TB_CHK_F) \
-		-f dv/tb/tb.f $(TB_ITER_FILES) --top-module sx_tb_top > $(TB_BUILD)/top/build.log 2>&1; then \
-		tail -20 $(TB_BUILD)/top/build.log; \
-		rm -f $(TB_TOP_SIM); \
+	@if [ -x $(TB_TOP_SIM) ] && [ -z "$$(find rtl dv/tb mk -type f -newer $(TB_TOP_SIM) | head -1)" ]; then \
+		echo "tb-top-build: $(TB_TOP_SIM) is newer than every source, kept"; \
+	else \
+		rm -rf $(TB_BUILD)/top/obj; \
+		echo "tb-top-build: building sx_tb_top on $(TB_TOP_F), iteration probe: $(or $(TB_ITER_PROBE),absent)"; \
+		if ! $(VERILATOR) $(TB_TOP_FLAGS) -Mdir $(TB_BUILD)/top/obj -o sim -f $(TB_TOP_F) $(TB_CHK_F) \
+			-f dv/tb/tb.f $(TB_ITER_FILES) --top-module sx_tb_top > $(TB_BUILD)/top/build.log 2>&1; then \
+			tail -20 $(TB_BUILD)/top/build.log; \
+			rm -f $(TB_TOP_SIM); \
+		fi; \
 	fi
 
 # Run a test list on the built testbench: $(call tb_run,LIST,NAME,WALL_SECONDS)
