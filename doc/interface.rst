@@ -208,12 +208,17 @@ Job queue and status table
 --------------------------
 
 Jobs leave the queue, to start or to complete without decoding, only while
-CTRL.ENABLE is set. A push takes the next of 32 handles in order (0, 1, ..., 31, 0, ...). A handle
-stays in use from its push until its job reaches a final state (committed,
-aborted, cancelled or rejected). A push while all 32 handles are in use fails
-with PSLVERR and changes nothing. Jobs reach their final states in handle
-order, so the queue is a ring. The status entry of a handle keeps its final
-values until the handle is pushed again.
+CTRL.ENABLE is set. A push takes the next of 32 handles in order (0, 1, ...,
+31, 0, ...). A handle stays in use from its push until its job reaches a final
+state (committed, aborted, cancelled or rejected) and every unit of the block
+has taken the job. A push fails with PSLVERR and changes nothing while the
+next handle is still in use, as it is when all 32 handles are. Rejected and
+cancelled jobs can reach their final states ahead of decoded jobs pushed
+before them, so STATUS.OUTSTANDING, the number of handles in use, can be below
+32 while STATUS.QUEUE_FULL is set. Once the last job reaches its final state,
+OUTSTANDING is zero before the message or result that made it final is sent.
+The status entry of a handle keeps its final values until the handle is
+pushed again.
 
 .. list-table::
    :header-rows: 1

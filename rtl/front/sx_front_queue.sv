@@ -37,7 +37,7 @@ module sx_front_queue
     // Dispatch decisions
     input  logic                       dispatch_valid,
     input  handle_t                    dispatch_handle,
-    // Freeing the oldest handle
+    // Freeing handles
     input  logic        [    JOBS-1:0] final_state,
     input  logic        [    JOBS-1:0] taken_all
 );
@@ -46,10 +46,9 @@ module sx_front_queue
   localparam int HEAD_DEPTH = 4;
 
   handle_t                                tail;
-  handle_t                                oldest;
   handle_t                                feed;
   logic        [              HANDLE_W:0] to_feed;
-  logic                                   free;
+  logic        [                JOBS-1:0] free;
   logic        [                JOBS-1:0] in_use;
   logic        [                JOBS-1:0] waiting;
   logic        [                JOBS-1:0] cancel;
@@ -62,22 +61,23 @@ module sx_front_queue
   start_info_t                            head_in;
   logic        [$clog2(HEAD_DEPTH+1)-1:0] head_count;
 
-  assign full        = (outstanding == (HANDLE_W + 1)'(JOBS));
+  // A push takes the next handle in order once that handle is free again
+  assign full        = in_use[tail];
   assign push_handle = tail;
 
-  // Free the oldest handle once its job is final and every consumer took it
-  assign free        = (outstanding != '0) && final_state[oldest] && taken_all[oldest];
-
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      tail        <= '0;
-      oldest      <= '0;
-      outstanding <= '0;
-    end else begin
-      if (push) tail <= tail + 1'b1;
-      if (free) oldest <= oldest + 1'b1;
-      outstanding <= outstanding + (HANDLE_W + 1)'(push) - (HANDLE_W + 1)'(free);
-    end
+    if (!rst_n) tail <= '0;
+    else if (push) tail <= tail + 1'b1;
+  end
+
+  // Free a handle once its job is final and every consumer took its record.
+  // Rejected and cancelled jobs end before the decoded jobs ahead of them, so
+  // handles are freed in any order.
+  assign free = in_use & final_state & taken_all;
+
+  always_comb begin
+    outstanding = '0;
+    for (int h = 0; h < JOBS; h++) outstanding = outstanding + (HANDLE_W + 1)'(in_use[h]);
   end
 
   // Entry flags
@@ -95,7 +95,7 @@ module sx_front_queue
           cancel[h]   <= abort_pending || abort_valid || cancel_active;
           no_start[h] <= 1'b0;
         end else begin
-          if (free && (oldest == HANDLE_W'(h))) in_use[h] <= 1'b0;
+          if (free[h]) in_use[h] <= 1'b0;
           if (dispatch_valid && (dispatch_handle == HANDLE_W'(h))) waiting[h] <= 1'b0;
           if (abort_valid && waiting[h]) cancel[h] <= 1'b1;
           if (record_write && (record.handle == HANDLE_W'(h))) begin
@@ -189,8 +189,8 @@ module sx_front_queue
 
   assign head_cancel = cancel[head.handle];
 
-  // Entry state not needed outside the ring checks
+  // Head FIFO occupancy is not needed
   logic unused;
-  assign unused = ^{in_use, head_count};
+  assign unused = ^head_count;
 
 endmodule

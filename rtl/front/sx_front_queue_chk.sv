@@ -8,10 +8,11 @@ module sx_front_queue_chk
     input logic                     rst_n,
     input logic                     push,
     input handle_t                  tail,
-    input handle_t                  oldest,
     input logic        [HANDLE_W:0] outstanding,
-    input logic                     free,
+    input logic        [  JOBS-1:0] free,
     input logic        [  JOBS-1:0] in_use,
+    input logic        [  JOBS-1:0] final_state,
+    input logic        [  JOBS-1:0] taken_all,
     input logic                     calc_in_valid,
     input logic                     calc_in_ready,
     input job_t                     calc_in_job,
@@ -44,12 +45,40 @@ module sx_front_queue_chk
   a_outstanding :
   assert property (@(posedge clk) disable iff (!rst_n) outstanding <= (HANDLE_W + 1)'(JOBS));
 
-  // Pushes take a free handle and frees release a used one
+  // Pushes take a free handle
   a_push_free_handle :
   assert property (@(posedge clk) disable iff (!rst_n) push |-> !in_use[tail]);
 
-  a_free_used_handle :
-  assert property (@(posedge clk) disable iff (!rst_n) free |-> in_use[oldest]);
+  // Every handle is freed exactly once per push: it is freed only in use, only
+  // once its job is final and taken by every consumer, and then at once
+  for (genvar h = 0; h < JOBS; h++) begin : g_handle
+    logic pushed_q;
+
+    always_ff @(posedge clk) begin
+      pushed_q <= push && (tail == HANDLE_W'(h));
+    end
+
+    a_push_takes :
+    assert property (@(posedge clk) disable iff (!rst_n) pushed_q |-> in_use[h]);
+
+    a_free_after_final :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        free[h] |-> in_use[h] && final_state[h] && taken_all[h]);
+
+    a_freed_once :
+    assert property (@(posedge clk) disable iff (!rst_n) free[h] |=> !in_use[h] && !free[h]);
+
+    a_freed_when_done :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        in_use[h] && final_state[h] && taken_all[h] |-> free[h]);
+
+    a_held_until_free :
+    assert property (@(posedge clk) disable iff (!rst_n) in_use[h] && !free[h] |=> in_use[h]);
+  end
+
+  // The outstanding count is the number of handles in use
+  a_outstanding_count :
+  assert property (@(posedge clk) disable iff (!rst_n) outstanding == $countones(in_use));
 
   // Calculator input holds until taken
   a_calc_in_stable :
