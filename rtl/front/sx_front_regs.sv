@@ -25,6 +25,8 @@ module sx_front_regs
     output logic                         abort_pending,
     output logic                         enable,
     // Status table window
+    output logic                         status_fetch,
+    output handle_t                      status_fetch_handle,
     output handle_t                      status_handle,
     output logic        [           2:0] status_word,
     input  logic        [APB_DATA_W-1:0] status_data,
@@ -185,6 +187,10 @@ module sx_front_regs
       status_word   <= paddr[4:2];
     end
   end
+
+  // Fetch the status row of a read in its setup phase
+  assign status_fetch = psel && !penable && !pwrite && (decode == REG_JOB_STATUS);
+  assign status_fetch_handle = paddr[9:5];
 
   assign read_only = (select inside {REG_ID, REG_STATUS, REG_JOB_HANDLE, REG_FAILED_GROUPS,
                                      REG_SWEEP_COUNT, REG_SWEEP_CYCLES, REG_DECODE_CYCLES,

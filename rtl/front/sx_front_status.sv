@@ -14,7 +14,7 @@ module sx_front_status
     // Dispatch decisions
     input  logic                         dispatch_valid,
     input  handle_t                      dispatch_handle,
-    input  dispatch_e                    dispatch_kind,
+    input  outcome_e                     dispatch_kind,
     input  reject_e                      dispatch_reject,
     input  epoch_t                       dispatch_epoch,
     input  cb_t                          dispatch_c,
@@ -30,7 +30,10 @@ module sx_front_status
     input  logic                         commit_valid,
     input  epoch_t                       commit_epoch,
     input  logic                         abort_valid,
-    // Table window
+    // Table window: the bitmap row is fetched in the setup phase and the
+    // word is selected in the access phase
+    input  logic                         fetch,
+    input  handle_t                      fetch_handle,
     input  handle_t                      read_handle,
     input  logic        [           2:0] read_word,
     output logic        [APB_DATA_W-1:0] read_data,
@@ -42,6 +45,8 @@ module sx_front_status
 
   localparam int CB_OK_W = 160;
   localparam int CB_OK_WORDS = CB_OK_W / APB_DATA_W;
+  localparam int CB_OK_FIRST_WORD = 2;
+  localparam int OUTPUT_SOURCE = 2;
   localparam logic [1:0] KIND_CB_RESULT = 2'd0;
   localparam logic [1:0] KIND_JOB_ERRORS = 2'd1;
   localparam logic [1:0] KIND_JOB_DONE = 2'd2;
@@ -54,23 +59,35 @@ module sx_front_status
     PENDING_ABORT  = 2'd2
   } pending_e;
 
-  job_state_e                   state      [          JOBS];
-  reject_e                      reject     [          JOBS];
-  epoch_t                       epoch      [          JOBS];
-  job_errors_t                  errors     [          JOBS];
-  cb_t                          code_blocks[          JOBS];
-  logic        [HOST_TAG_W-1:0] tag        [          JOBS];
-  slot_t                        slot       [          JOBS];
-  logic        [    ITER_W-1:0] iterations [          JOBS];
-  logic        [   CB_OK_W-1:0] cb_ok      [          JOBS];
-  logic                         tb_ok      [          JOBS];
-  cb_t                          failed     [          JOBS];
-  pending_e                     pending    [          JOBS];
+  job_state_e                   state            [          JOBS];
+  reject_e                      reject           [          JOBS];
+  epoch_t                       epoch            [          JOBS];
+  job_errors_t                  errors           [          JOBS];
+  cb_t                          code_blocks      [          JOBS];
+  logic        [HOST_TAG_W-1:0] tag              [          JOBS];
+  slot_t                        slot             [          JOBS];
+  logic        [    ITER_W-1:0] iterations       [          JOBS];
+  logic                         tb_ok            [          JOBS];
+  cb_t                          failed           [          JOBS];
+  pending_e                     pending          [          JOBS];
 
-  logic        [   CB_OK_W-1:0] cb_bit     [STATUS_SOURCES];
-  logic                         is_cb      [STATUS_SOURCES];
-  logic                         is_errors  [STATUS_SOURCES];
-  logic                         is_done    [STATUS_SOURCES];
+  logic        [   CB_OK_W-1:0] cb_bit           [STATUS_SOURCES];
+  logic                         is_cb            [STATUS_SOURCES];
+
+  // Code-block bitmap rows
+  logic        [      JOBS-1:0] row_written;
+  logic                         row_event;
+  handle_t                      row_event_handle;
+  handle_t                      row_handle;
+  logic        [   CB_OK_W-1:0] row;
+  logic        [   CB_OK_W-1:0] row_next;
+  logic                         row_continues;
+  logic        [   CB_OK_W-1:0] fetched_ram;
+  logic        [   CB_OK_W-1:0] fetched_row;
+  logic                         bypass_q;
+  logic        [   CB_OK_W-1:0] bypass_row_q;
+  logic                         is_errors        [STATUS_SOURCES];
+  logic                         is_done          [STATUS_SOURCES];
 
   // Decode each event once
   for (genvar s = 0; s < STATUS_SOURCES; s++) begin : g_source
@@ -89,7 +106,6 @@ module sx_front_status
     logic                         dispatched;
     logic                         done;
     logic                         done_tb_ok;
-    logic        [   CB_OK_W-1:0] cb_set;
     logic        [FAIL_ADD_W-1:0] fail_add;
     logic        [    ITER_W-1:0] iteration_max;
     job_errors_t                  error_set;
@@ -103,14 +119,12 @@ module sx_front_status
     always_comb begin
       done          = 1'b0;
       done_tb_ok    = 1'b0;
-      cb_set        = '0;
       fail_add      = '0;
       iteration_max = iterations[h];
       error_set     = '0;
       for (int s = 0; s < STATUS_SOURCES; s++) begin
         if (event_handle[s] == HANDLE_W'(h)) begin
           if (is_cb[s]) begin
-            cb_set   = cb_set | cb_bit[s];
             fail_add = fail_add + FAIL_ADD_W'(!event_cb_ok[s]);
             if (event_iterations[s] > iteration_max) iteration_max = event_iterations[s];
           end
@@ -133,7 +147,6 @@ module sx_front_status
         tag[h]         <= '0;
         slot[h]        <= '0;
         iterations[h]  <= '0;
-        cb_ok[h]       <= '0;
         tb_ok[h]       <= 1'b0;
         failed[h]      <= '0;
         pending[h]     <= PENDING_NONE;
@@ -146,13 +159,11 @@ module sx_front_status
         tag[h]         <= push_tag;
         slot[h]        <= push_slot;
         iterations[h]  <= '0;
-        cb_ok[h]       <= '0;
         tb_ok[h]       <= 1'b0;
         failed[h]      <= '0;
         pending[h]     <= PENDING_NONE;
       end else begin
         // Results
-        cb_ok[h]      <= cb_ok[h] | cb_set;
         failed[h]     <= failed[h] + CB_W'(fail_add);
         iterations[h] <= iteration_max;
         errors[h]     <= errors[h] | error_set;
@@ -162,12 +173,12 @@ module sx_front_status
         if (dispatched) begin
           epoch[h] <= dispatch_epoch;
           case (dispatch_kind)
-            DISPATCH_START: begin
+            OUTCOME_DECODED: begin
               state[h]       <= JOB_RUNNING;
               code_blocks[h] <= dispatch_c;
             end
-            DISPATCH_REJECT: reject[h] <= dispatch_reject;
-            DISPATCH_FAILED: errors[h].array_failed <= 1'b1;
+            OUTCOME_REJECTED: reject[h] <= dispatch_reject;
+            OUTCOME_ARRAY_FAILED: errors[h].array_failed <= 1'b1;
             default: ;
           endcase
         end
@@ -201,6 +212,59 @@ module sx_front_status
 
     assign final_state[h] = state[h][2];
   end
+
+  // The output reports the code blocks of one job together, so the row of
+  // the job it works on is kept in flops and written through to the RAM at
+  // every result. The rows of other handles are read from the RAM.
+  assign row_event        = is_cb[OUTPUT_SOURCE];
+  assign row_event_handle = event_handle[OUTPUT_SOURCE];
+  assign row_continues    = row_written[row_event_handle] && (row_handle == row_event_handle);
+  assign row_next         = (row_continues ? row : '0) | cb_bit[OUTPUT_SOURCE];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      row_written <= '0;
+      row_handle  <= '0;
+    end else begin
+      for (int h = 0; h < JOBS; h++) begin
+        if (push && (push_handle == HANDLE_W'(h))) row_written[h] <= 1'b0;
+        else if (row_event && (row_event_handle == HANDLE_W'(h))) row_written[h] <= 1'b1;
+      end
+      if (row_event) row_handle <= row_event_handle;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (row_event) row <= row_next;
+  end
+
+  sx_ram_1r1w #(
+      .DEPTH(JOBS),
+      .WIDTH(CB_OK_W)
+  ) u_bitmap_ram (
+      .clk    (clk),
+      .rd_en  (fetch),
+      .rd_addr(fetch_handle),
+      .rd_data(fetched_ram),
+      .wr_en  (row_event),
+      .wr_addr(row_event_handle),
+      .wr_data(row_next)
+  );
+
+  // Forward a row written in the fetch cycle, which the RAM returns old
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bypass_q <= 1'b0;
+    end else if (fetch) begin
+      bypass_q <= row_event && (row_event_handle == fetch_handle);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fetch) bypass_row_q <= row_next;
+  end
+
+  assign fetched_row = bypass_q ? bypass_row_q : fetched_ram;
 
   // Interrupt sources
   always_comb begin
@@ -240,7 +304,9 @@ module sx_front_status
       end
       default: begin
         for (int w = 0; w < CB_OK_WORDS; w++) begin
-          if (read_word == 3'(w + 2)) read_data = cb_ok[read_handle][w*APB_DATA_W+:APB_DATA_W];
+          if (row_written[read_handle] && (read_word == 3'(w + CB_OK_FIRST_WORD))) begin
+            read_data = fetched_row[w*APB_DATA_W+:APB_DATA_W];
+          end
         end
       end
     endcase

@@ -4,14 +4,35 @@ module sx_front_status_chk
   import sx_pkg::*;
   import sx_front_pkg::*;
 (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       push,
-    input handle_t    push_handle,
-    input job_state_e state       [          JOBS],
-    input logic       is_done     [STATUS_SOURCES],
-    input handle_t    event_handle[STATUS_SOURCES]
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  push,
+    input handle_t               push_handle,
+    input job_state_e            state           [          JOBS],
+    input logic                  is_done         [STATUS_SOURCES],
+    input logic                  is_cb           [STATUS_SOURCES],
+    input handle_t               event_handle    [STATUS_SOURCES],
+    input logic                  row_event,
+    input handle_t               row_event_handle,
+    input handle_t               row_handle,
+    input logic       [JOBS-1:0] row_written
 );
+
+  localparam int OUTPUT_SOURCE = 2;
+
+  // Only the output reports code-block results
+  for (genvar s = 0; s < STATUS_SOURCES; s++) begin : g_cb_source
+    if (s != OUTPUT_SOURCE) begin : g_other
+      a_cb_from_output :
+      assert property (@(posedge clk) disable iff (!rst_n) !is_cb[s]);
+    end
+  end
+
+  // The code-block results of a job arrive together, so a row once left is
+  // never written again before its handle is pushed again
+  a_row_together :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_event && row_written[row_event_handle] |-> row_handle == row_event_handle);
 
   for (genvar s = 0; s < STATUS_SOURCES; s++) begin : g_source
     // A job finishes only once it left the head of the queue
