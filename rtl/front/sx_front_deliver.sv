@@ -4,51 +4,51 @@ module sx_front_deliver
   import sx_pkg::*;
   import sx_front_pkg::*;
 (
-    input  logic                 clk,
-    input  logic                 rst_n,
+    input  logic                clk,
+    input  logic                rst_n,
     // Push clears an entry
-    input  logic                 push,
-    input  handle_t              push_handle,
+    input  logic                push,
+    input  handle_t             push_handle,
     // Computed records
-    input  logic                 record_write,
-    input  job_t                 record,
+    input  logic                record_write,
+    input  job_t                record,
     // Dispatch decisions
-    input  logic                 dispatch_valid,
-    input  handle_t              dispatch_handle,
-    input  dispatch_e            dispatch_kind,
-    input  reject_e              dispatch_reject,
-    input  epoch_t               dispatch_epoch,
+    input  logic                dispatch_valid,
+    input  handle_t             dispatch_handle,
+    input  outcome_e            dispatch_kind,
+    input  reject_e             dispatch_reject,
+    input  epoch_t              dispatch_epoch,
     // Consumers
-    output logic                 out_valid      [CONSUMERS],
-    input  logic                 out_ready      [CONSUMERS],
-    output job_t                 out_job        [CONSUMERS],
-    output epoch_t               out_epoch      [CONSUMERS],
-    output logic                 out_decode     [CONSUMERS],
-    output dispatch_e            out_outcome    [CONSUMERS],
+    output logic                out_valid      [CONSUMERS],
+    input  logic                out_ready      [CONSUMERS],
+    output job_t                out_job        [CONSUMERS],
+    output epoch_t              out_epoch      [CONSUMERS],
+    output logic                out_decode     [CONSUMERS],
+    output outcome_e            out_outcome    [CONSUMERS],
     // Entries every consumer has taken
-    output logic      [JOBS-1:0] taken_all
+    output logic     [JOBS-1:0] taken_all
 );
 
   localparam int GRANT_W = $clog2(CONSUMERS);
 
-  logic      [     JOBS-1:0] ready_entry;
-  logic      [     JOBS-1:0] decode;
-  epoch_t                    epoch          [     JOBS];
-  reject_e                   reject         [     JOBS];
-  dispatch_e                 outcome        [     JOBS];
-  logic      [CONSUMERS-1:0] taken          [     JOBS];
+  logic     [     JOBS-1:0] ready_entry;
+  logic     [     JOBS-1:0] decode;
+  epoch_t                   epoch          [     JOBS];
+  reject_e                  reject         [     JOBS];
+  outcome_e                 outcome        [     JOBS];
+  logic     [CONSUMERS-1:0] taken          [     JOBS];
 
-  handle_t                   next           [CONSUMERS];
-  logic      [CONSUMERS-1:0] request;
-  logic      [CONSUMERS-1:0] grant;
-  logic      [CONSUMERS-1:0] in_flight;
-  logic      [  GRANT_W-1:0] priority_q;
-  logic                      read;
-  handle_t                   read_handle;
-  logic                      read_pending;
-  handle_t                   pending_handle;
-  logic      [CONSUMERS-1:0] pending_grant;
-  job_t                      read_job;
+  handle_t                  next           [CONSUMERS];
+  logic     [CONSUMERS-1:0] request;
+  logic     [CONSUMERS-1:0] grant;
+  logic     [CONSUMERS-1:0] in_flight;
+  logic     [  GRANT_W-1:0] priority_q;
+  logic                     read;
+  handle_t                  read_handle;
+  logic                     read_pending;
+  handle_t                  pending_handle;
+  logic     [CONSUMERS-1:0] pending_grant;
+  job_t                     read_job;
 
   // Per-entry dispatch outcome
   always_ff @(posedge clk) begin
@@ -62,7 +62,7 @@ module sx_front_deliver
           decode[h]      <= 1'b0;
         end else if (dispatch_valid && (dispatch_handle == HANDLE_W'(h))) begin
           ready_entry[h] <= 1'b1;
-          decode[h]      <= (dispatch_kind == DISPATCH_START);
+          decode[h]      <= (dispatch_kind == OUTCOME_DECODED);
         end
       end
     end

@@ -34,7 +34,7 @@ module sx_front_dispatch
     // Dispatch decision
     output logic        dispatch_valid,
     output handle_t     dispatch_handle,
-    output dispatch_e   dispatch_kind,
+    output outcome_e    dispatch_kind,
     output reject_e     dispatch_reject,
     output epoch_t      dispatch_epoch,
     output cb_t         dispatch_c
@@ -45,20 +45,20 @@ module sx_front_dispatch
   localparam int START_GAP = 2;
   localparam int GAP_W = $clog2(START_GAP + 1);
 
-  logic                  bypass;
-  dispatch_e             bypass_kind;
-  logic                  can_request;
-  logic                  accepted;
-  logic                  started;
-  logic      [GAP_W-1:0] gap;
+  logic                 bypass;
+  outcome_e             bypass_kind;
+  logic                 can_request;
+  logic                 accepted;
+  logic                 started;
+  logic     [GAP_W-1:0] gap;
 
   // Jobs that complete without decoding never touch the context table
   always_comb begin
     bypass      = 1'b1;
-    bypass_kind = DISPATCH_REJECT;
-    if (head.reject != REJ_NONE) bypass_kind = DISPATCH_REJECT;
-    else if (mode == MODE_FAILED) bypass_kind = DISPATCH_FAILED;
-    else if (cancel_active || head_cancel) bypass_kind = DISPATCH_CANCEL;
+    bypass_kind = OUTCOME_REJECTED;
+    if (head.reject != REJ_NONE) bypass_kind = OUTCOME_REJECTED;
+    else if (mode == MODE_FAILED) bypass_kind = OUTCOME_ARRAY_FAILED;
+    else if (cancel_active || head_cancel) bypass_kind = OUTCOME_CANCELLED;
     else bypass = 1'b0;
   end
 
@@ -114,7 +114,7 @@ module sx_front_dispatch
       dispatch_handle <= head.handle;
       dispatch_c      <= head.c;
       if (accepted) begin
-        dispatch_kind   <= ctx_mismatch ? DISPATCH_REJECT : DISPATCH_START;
+        dispatch_kind   <= ctx_mismatch ? OUTCOME_REJECTED : OUTCOME_DECODED;
         dispatch_reject <= ctx_mismatch ? REJ_HARQ_MISMATCH : REJ_NONE;
         dispatch_epoch  <= ctx_epoch;
       end else begin

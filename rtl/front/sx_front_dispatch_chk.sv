@@ -25,7 +25,7 @@ module sx_front_dispatch_chk
     input logic        ctx_blocked,
     input logic        job_started,
     input logic        dispatch_valid,
-    input dispatch_e   dispatch_kind,
+    input outcome_e    dispatch_kind,
     input reject_e     dispatch_reject
 );
 
@@ -63,7 +63,7 @@ module sx_front_dispatch_chk
   // A start carries no reject code and a rejection always carries one
   a_reject_code :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dispatch_valid |-> ((dispatch_kind == DISPATCH_REJECT) == (dispatch_reject != REJ_NONE)));
+      dispatch_valid |-> ((dispatch_kind == OUTCOME_REJECTED) == (dispatch_reject != REJ_NONE)));
 
   // A blocked answer leaves the head in place
   a_blocked_stays :

@@ -76,14 +76,6 @@ package sx_front_pkg;
     cb_t     c;
   } start_info_t;
 
-  // How a job leaves the head of the queue, coded as the trailer outcome
-  typedef enum logic [1:0] {
-    DISPATCH_START  = 2'd0,
-    DISPATCH_REJECT = 2'd1,
-    DISPATCH_CANCEL = 2'd2,
-    DISPATCH_FAILED = 2'd3
-  } dispatch_e;
-
   // First matching row of the rejection table
   function automatic reject_e reject_code(reject_rows_t rows);
     reject_e code;

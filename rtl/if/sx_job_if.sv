@@ -10,8 +10,7 @@ interface sx_job_if
   // Clear for a job that completes without decoding (rejected, cancelled
   // or array failed); its LLR packet is still drained and its result sent.
   logic decode;
-  // 0 decoded, 1 rejected, 2 cancelled, 3 array failed, as in the trailer
-  logic [1:0] outcome;
+  outcome_e outcome;
 
   modport source(
       output valid,

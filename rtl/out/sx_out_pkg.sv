@@ -39,14 +39,6 @@ package sx_out_pkg;
   localparam int OUT_QUEUE_DEPTH = 4;
   localparam int SEQUENCE_W = 6;
 
-  // Trailer outcomes
-  typedef enum logic [1:0] {
-    OUTCOME_DECODED      = 2'd0,
-    OUTCOME_REJECTED     = 2'd1,
-    OUTCOME_CANCELLED    = 2'd2,
-    OUTCOME_ARRAY_FAILED = 2'd3
-  } outcome_e;
-
   // One bank read of the readout and what its column needs downstream
   typedef struct packed {
     logic                    done;

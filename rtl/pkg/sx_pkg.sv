@@ -155,6 +155,14 @@ package sx_pkg;
     JOB_REJECTED  = 3'd7
   } job_state_e;
 
+  // How a job ends, as in the result trailer
+  typedef enum logic [1:0] {
+    OUTCOME_DECODED      = 2'd0,
+    OUTCOME_REJECTED     = 2'd1,
+    OUTCOME_CANCELLED    = 2'd2,
+    OUTCOME_ARRAY_FAILED = 2'd3
+  } outcome_e;
+
   // Array operating mode
   typedef enum logic [1:0] {
     MODE_FULL   = 2'd0,
