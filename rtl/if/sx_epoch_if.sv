@@ -3,7 +3,9 @@
 interface sx_epoch_if
   import sx_pkg::*;
 ();
-  // Front end to epoch manager
+  // Front end to epoch manager. A start is pending from the cycle its
+  // request reaches the context table until the table answers it.
+  logic        start_pending;
   logic        job_started;
   logic        queue_empty;
   logic        close_request;
@@ -19,6 +21,7 @@ interface sx_epoch_if
   array_mode_e mode;
 
   modport front(
+      output start_pending,
       output job_started,
       output queue_empty,
       output close_request,
@@ -33,6 +36,7 @@ interface sx_epoch_if
   );
 
   modport manager(
+      input start_pending,
       input job_started,
       input queue_empty,
       input close_request,

@@ -35,8 +35,6 @@ module sx_test_epochs
   localparam int COUNT_W = HANDLE_W + 1;
   localparam int AGE_SLOT_W = 2;
   localparam int AGE_W = 3;
-  localparam int QUIET_CYCLES = 8;
-  localparam int QUIET_W = $clog2(QUIET_CYCLES + 1);
 
   typedef logic [COUNT_W-1:0] count_t;
 
@@ -68,15 +66,12 @@ module sx_test_epochs
 
   // Totals over every epoch
   count_t                       started_total;
-  count_t                       combined_total;
   count_t                       output_total;
-  logic                         all_combined;
   logic                         all_output;
 
   // Closing and start control
   logic   [                5:0] jobs_limit;
   logic                         close_pending;
-  logic   [        QUIET_W-1:0] quiet_count;
   logic                         quiet;
   logic                         array_idle;
   logic                         open_now;
@@ -132,7 +127,6 @@ module sx_test_epochs
     end
   end
 
-  assign all_combined = (started_total == combined_total);
   assign all_output = (started_total == output_total);
   assign array_idle = decoder_idle && !bank_waiting && sb_writes_idle;
 
@@ -141,7 +135,7 @@ module sx_test_epochs
   assign open_jobs_next = open ? started[open_slot] + 1'b1 : count_t'(1);
   assign close_now = (open || epoch.job_started) && (seq == SEQ_IDLE || seq == SEQ_COMMIT) &&
       ((epoch.job_started && (open_jobs_next == count_t'(jobs_limit) || close_pending)) ||
-       (!epoch.job_started && (epoch.queue_empty || (close_pending && quiet))));
+       (!epoch.job_started && !epoch.start_pending && (epoch.queue_empty || (close_pending && quiet))));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -170,21 +164,10 @@ module sx_test_epochs
     end
   end
 
-  // A start request may sit at the context table with the epoch number it
-  // took when it was issued. Once start_allowed has been low for a while and
-  // the combiner has taken every started job, the table has room and answers
-  // it within a few cycles, so no start can follow.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      quiet_count <= '0;
-    end else if (start_allowed_q || epoch.job_started || !all_combined) begin
-      quiet_count <= '0;
-    end else if (quiet_count != QUIET_W'(QUIET_CYCLES)) begin
-      quiet_count <= quiet_count + 1'b1;
-    end
-  end
-
-  assign quiet = (quiet_count == QUIET_W'(QUIET_CYCLES));
+  // No job can start while starts are held and no start request waits at
+  // the context table. A request takes the open epoch number when it is
+  // raised, so the epoch must not close under it.
+  assign quiet = !start_allowed_q && !epoch.start_pending && !epoch.job_started;
 
   // Count jobs per epoch
   always_ff @(posedge clk) begin
@@ -215,12 +198,10 @@ module sx_test_epochs
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      started_total  <= '0;
-      combined_total <= '0;
-      output_total   <= '0;
+      started_total <= '0;
+      output_total  <= '0;
     end else begin
       if (epoch.job_started) started_total <= started_total + 1'b1;
-      if (drain_combiner.valid) combined_total <= combined_total + 1'b1;
       if (drain_output.valid) output_total <= output_total + 1'b1;
     end
   end
@@ -322,8 +303,9 @@ module sx_test_epochs
     end else begin
       ctx_valid_q <= 1'b0;
       msg_valid_q <= 1'b0;
+      // Raise a commit only while no start waits at the context table
       if (seq == SEQ_COMMIT && !commit_step) begin
-        ctx_valid_q <= !ctx_done && !ctx_take;
+        ctx_valid_q <= !ctx_done && !ctx_take && (ctx_valid_q || !epoch.start_pending);
         msg_valid_q <= !msg_done && !msg_take && (ctx_done || ctx_take);
       end
       if (seq == SEQ_ABORT_CTX) ctx_valid_q <= !ctx_take;

@@ -16,8 +16,32 @@ module sx_test_epochs_chk
     input logic   [2:0] uncommitted,
     input logic         start_allowed,
     input logic         commit_valid,
-    input logic         abort_valid
+    input logic         abort_valid,
+    input logic         start_pending,
+    input epoch_t       epoch_number
 );
+
+  logic ctx_valid_q;
+  logic start_pending_q;
+
+  always_ff @(posedge clk) begin
+    ctx_valid_q     <= ctx_valid;
+    start_pending_q <= start_pending;
+  end
+
+  // The open epoch stays while a start request that took its number waits,
+  // and up to the cycle its start is counted
+  a_epoch_under_start :
+  assert property (@(posedge clk) disable iff (!rst_n) start_pending |-> $stable(
+      epoch_number
+  ) ##1 $stable(
+      epoch_number
+  ));
+
+  // A commit is raised only after a cycle with no start waiting
+  a_commit_not_under_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctx_valid && !ctx_valid_q && !ctx_abort |-> !start_pending_q);
 
   // Requests hold until taken
   a_ctx_hold :
@@ -66,5 +90,7 @@ bind sx_test_epochs sx_test_epochs_chk u_epochs_chk (
     .uncommitted  (uncommitted),
     .start_allowed(start_allowed_q),
     .commit_valid (commit_valid_q),
-    .abort_valid  (abort_valid_q)
+    .abort_valid  (abort_valid_q),
+    .start_pending(epoch.start_pending),
+    .epoch_number (epoch_number)
 );

@@ -66,6 +66,7 @@ module sx_online_tb;
   int ack_delay;  // host acknowledge of an abort
   int resubmit;  // host resubmits aborted and cancelled jobs
   int start_slow;  // context table answers late
+  int start_busy;  // context table holds its ready low for hundreds of cycles
 
   // Jobs
   int job_epoch[JOBS_MAX];
@@ -145,6 +146,7 @@ module sx_online_tb;
   logic ack_r;
   int   ack_timer;
 
+  assign epoch_bus.start_pending = req_pending;
   assign epoch_bus.job_started = started_r;
   assign epoch_bus.queue_empty = queue_empty_r;
   assign epoch_bus.close_request = close_r;
@@ -196,8 +198,14 @@ module sx_online_tb;
         if (uncommitted_count() >= EPOCHS_OPEN_MAX)
           fail("start allowed at four uncommitted epochs");
         req_pending <= 1'b1;
-        req_epoch   <= int'(epoch_bus.epoch);
-        req_delay   <= start_slow ? $urandom_range(1, 40) : $urandom_range(1, 3);
+        req_epoch <= int'(epoch_bus.epoch);
+        req_delay <= start_busy ? $urandom_range(
+            60, 600
+        ) : start_slow ? $urandom_range(
+            1, 40
+        ) : $urandom_range(
+            1, 3
+        );
       end
 
       // Cancel the queue on abort, complete it as failed in failed mode
@@ -707,6 +715,7 @@ module sx_online_tb;
     ack_delay = 40;
     resubmit = 1;
     start_slow = 0;
+    start_busy = 0;
     cfg_bus.epoch_jobs = 6'd4;
     cfg_bus.sweep_force = 24'h1000;
     cfg_bus.sweep_now = 1'b0;
@@ -934,6 +943,38 @@ module sx_online_tb;
     finish_case();
   endtask
 
+  // Starts wait hundreds of cycles at the context table while epochs close
+  // on an empty queue, on EPOCH_CLOSE and on an abort
+  task automatic case_start_busy();
+    reset_case("start_waits_at_table");
+    cfg_bus.epoch_jobs = 6'd3;
+    start_busy = 1;
+    cb_min = 20;
+    cb_max = 200;
+    push_jobs(2);
+    wait (req_pending);
+    repeat (20) @(posedge clk);
+    close_r <= 1'b1;
+    @(posedge clk);
+    close_r <= 1'b0;
+    wait (jobs_started == 2);
+    push_jobs(4);
+    wait (req_pending);
+    repeat (10) @(posedge clk);
+    cfg_bus.sweep_now = 1'b1;
+    @(posedge clk);
+    cfg_bus.sweep_now = 1'b0;
+    wait (jobs_started >= 4);
+    wait (req_pending);
+    break_group(9);
+    wait_repair(400000);
+    settle(600000);
+    push_jobs(3);
+    settle(600000);
+    if (!aborted_any) fail("no abort message");
+    finish_case();
+  endtask
+
   task automatic case_idle_failure();
     reset_case("failure_with_no_epoch");
     cfg_bus.sweep_now = 1'b1;
@@ -1000,6 +1041,7 @@ module sx_online_tb;
     case_half_low();
     case_idle_failure();
     case_sweep_time();
+    case_start_busy();
     $display("online: %0d passed, %0d failed", passed_cases, failed_cases);
     $finish;
   end
