@@ -16,9 +16,15 @@ module sx_job_front
            sx_status_if.collector status_intake,
            sx_status_if.collector status_combiner,
            sx_status_if.collector status_output,
+           sx_status_if.reporter  status_front,
            sx_cfg_if.registers    cfg,
     output logic                  irq
 );
+
+  // Event code of a push on the status interface, written through a
+  // concatenation, because a type taken from an interface port does not
+  // resolve in every tool
+  localparam logic [1:0] JOB_OPEN_EVENT = 2'd3;
 
   // Registers and push
   logic                         push;
@@ -29,6 +35,8 @@ module sx_job_front
   logic                         queue_full;
   logic                         abort_pending;
   logic                         enable;
+  logic                         fetch;
+  handle_t                      fetch_handle;
   handle_t                      read_handle;
   logic        [           2:0] read_word;
   logic        [APB_DATA_W-1:0] read_data;
@@ -50,7 +58,7 @@ module sx_job_front
   logic                         head_cancel;
   logic                         dispatch_valid;
   handle_t                      dispatch_handle;
-  dispatch_e                    dispatch_kind;
+  outcome_e                     dispatch_kind;
   reject_e                      dispatch_reject;
   epoch_t                       dispatch_epoch;
   cb_t                          dispatch_c;
@@ -69,7 +77,7 @@ module sx_job_front
   job_t                         out_job         [     CONSUMERS];
   epoch_t                       out_epoch       [     CONSUMERS];
   logic                         out_decode      [     CONSUMERS];
-  dispatch_e                    out_outcome     [     CONSUMERS];
+  outcome_e                     out_outcome     [     CONSUMERS];
 
   // Boundary registers for events
   logic                         event_valid     [STATUS_SOURCES];
@@ -115,6 +123,22 @@ module sx_job_front
     event_errors[2]     <= status_output.errors;
   end
 
+  // Report each push to the output unit
+  always_ff @(posedge clk) begin
+    if (!rst_n) status_front.valid <= 1'b0;
+    else status_front.valid <= push;
+  end
+
+  always_ff @(posedge clk) begin
+    {status_front.kind} <= JOB_OPEN_EVENT;
+    status_front.handle <= push_handle;
+  end
+
+  assign status_front.r          = '0;
+  assign status_front.cb_ok      = 1'b0;
+  assign status_front.iterations = '0;
+  assign status_front.errors     = '0;
+
   // Register the epoch outcomes
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -131,52 +155,54 @@ module sx_job_front
   end
 
   sx_front_regs u_regs (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .paddr        (apb.paddr),
-      .psel         (apb.psel),
-      .penable      (apb.penable),
-      .pwrite       (apb.pwrite),
-      .pwdata       (apb.pwdata),
-      .prdata       (apb.prdata),
-      .pready       (apb.pready),
-      .pslverr      (apb.pslverr),
-      .push         (push),
-      .push_desc    (push_desc),
-      .push_offset  (push_offset),
-      .push_handle  (push_handle),
-      .outstanding  (outstanding),
-      .queue_full   (queue_full),
-      .abort_pending(abort_pending),
-      .enable       (enable),
-      .status_handle(read_handle),
-      .status_word  (read_word),
-      .status_data  (read_data),
-      .result_sent  (result_sent),
-      .sb_error     (sb_error),
-      .rejected     (dispatch_valid && (dispatch_kind == DISPATCH_REJECT)),
-      .job_started  (job_started),
-      .job_epoch    (job_epoch),
-      .open_epoch   (epoch.epoch),
-      .commit_valid (commit_valid),
-      .abort_valid  (abort_valid),
-      .mode         (epoch.mode),
-      .close_request(epoch.close_request),
-      .abort_ack    (epoch.abort_ack),
-      .sb_base      (cfg.sb_base),
-      .cb_shift     (cfg.cb_shift),
-      .half_shift   (cfg.half_shift),
-      .slot_shift   (cfg.slot_shift),
-      .epoch_jobs   (cfg.epoch_jobs),
-      .sweep_force  (cfg.sweep_force),
-      .sweep_now    (cfg.sweep_now),
-      .failed_groups(cfg.failed_groups),
-      .sweep_active (cfg.sweep_active),
-      .sweep_passed (cfg.sweep_passed),
-      .sweep_failed (cfg.sweep_failed),
-      .sweep_cycles (cfg.sweep_cycles),
-      .decoder_busy (cfg.decoder_busy),
-      .irq          (irq)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .paddr              (apb.paddr),
+      .psel               (apb.psel),
+      .penable            (apb.penable),
+      .pwrite             (apb.pwrite),
+      .pwdata             (apb.pwdata),
+      .prdata             (apb.prdata),
+      .pready             (apb.pready),
+      .pslverr            (apb.pslverr),
+      .push               (push),
+      .push_desc          (push_desc),
+      .push_offset        (push_offset),
+      .push_handle        (push_handle),
+      .outstanding        (outstanding),
+      .queue_full         (queue_full),
+      .abort_pending      (abort_pending),
+      .enable             (enable),
+      .status_fetch       (fetch),
+      .status_fetch_handle(fetch_handle),
+      .status_handle      (read_handle),
+      .status_word        (read_word),
+      .status_data        (read_data),
+      .result_sent        (result_sent),
+      .sb_error           (sb_error),
+      .rejected           (dispatch_valid && (dispatch_kind == OUTCOME_REJECTED)),
+      .job_started        (job_started),
+      .job_epoch          (job_epoch),
+      .open_epoch         (epoch.epoch),
+      .commit_valid       (commit_valid),
+      .abort_valid        (abort_valid),
+      .mode               (epoch.mode),
+      .close_request      (epoch.close_request),
+      .abort_ack          (epoch.abort_ack),
+      .sb_base            (cfg.sb_base),
+      .cb_shift           (cfg.cb_shift),
+      .half_shift         (cfg.half_shift),
+      .slot_shift         (cfg.slot_shift),
+      .epoch_jobs         (cfg.epoch_jobs),
+      .sweep_force        (cfg.sweep_force),
+      .sweep_now          (cfg.sweep_now),
+      .failed_groups      (cfg.failed_groups),
+      .sweep_active       (cfg.sweep_active),
+      .sweep_passed       (cfg.sweep_passed),
+      .sweep_failed       (cfg.sweep_failed),
+      .sweep_cycles       (cfg.sweep_cycles),
+      .decoder_busy       (cfg.decoder_busy),
+      .irq                (irq)
   );
 
   sx_front_queue u_queue (
@@ -255,7 +281,8 @@ module sx_job_front
       .dispatch_c     (dispatch_c)
   );
 
-  assign epoch.job_started = job_started;
+  assign epoch.start_pending = ctx.valid;
+  assign epoch.job_started   = job_started;
 
   sx_front_status u_status (
       .clk             (clk),
@@ -280,6 +307,8 @@ module sx_job_front
       .commit_valid    (commit_valid),
       .commit_epoch    (commit_epoch),
       .abort_valid     (abort_valid),
+      .fetch           (fetch),
+      .fetch_handle    (fetch_handle),
       .read_handle     (read_handle),
       .read_word       (read_word),
       .read_data       (read_data),

@@ -1,15 +1,18 @@
-// Status events into the front end's job table
+// Per-job status events
 
 interface sx_status_if
   import sx_pkg::*;
 ();
+  // The front end reports a push to the output unit as EVENT_JOB_OPEN, so
+  // that per-handle state there restarts with the handle
   typedef enum logic [1:0] {
     EVENT_CB_RESULT  = 2'd0,
     EVENT_JOB_ERRORS = 2'd1,
-    EVENT_JOB_DONE   = 2'd2
+    EVENT_JOB_DONE   = 2'd2,
+    EVENT_JOB_OPEN   = 2'd3
   } event_e;
 
-  // One event per cycle at most; the front end accepts every event
+  // One event per cycle at most; every collector accepts every event
   logic              valid;
   event_e            kind;
   handle_t           handle;

@@ -12,14 +12,19 @@ module sx_crc_output
           sx_repair_if.user       repair,
           sx_axis_if.source       res,
           sx_status_if.reporter   status,
+          sx_status_if.collector  status_front,
+          sx_status_if.collector  status_intake,
+          sx_status_if.collector  status_combiner,
           sx_drain_if.reporter    drain,
           sx_commit_if.follower   msg
 );
 
-  // Event codes of the status interface
-  typedef status.event_e status_event_e;
-  localparam status_event_e CB_RESULT_EVENT = status_event_e'(0);
-  localparam status_event_e JOB_DONE_EVENT = status_event_e'(2);
+  // Event codes of the status interface, written and compared through
+  // concatenations, because a type taken from an interface port does not
+  // resolve in every tool
+  localparam logic [1:0] CB_RESULT_EVENT = 2'd0;
+  localparam logic [1:0] JOB_DONE_EVENT = 2'd2;
+  localparam logic [1:0] JOB_OPEN_EVENT = 2'd3;
 
   localparam int JOB_COUNT_W = $clog2(JOB_QUEUE_DEPTH + 1);
   localparam int CHECK_COUNT_W = $clog2(CHECK_QUEUE_DEPTH + 1);
@@ -86,6 +91,11 @@ module sx_crc_output
   logic         [ PAYLOAD_ADDR_W-1:0]             payload_addr;
   logic         [                1:0][WORD_W-1:0] payload_rdata;
 
+  // Error flags of every handle, for the trailers
+  job_errors_t                                    handle_errors        [JOBS];
+  job_errors_t                                    send_errors;
+  logic                                           job_open;
+
   // Status events
   logic                                           cb_event;
   handle_t                                        cb_event_handle;
@@ -101,9 +111,34 @@ module sx_crc_output
   logic                                           pending_tb_ok;
   job_errors_t                                    pending_errors;
 
+  // Collect the length and soft-buffer errors of every handle from the
+  // intake and the combiner. A push of the handle starts it afresh, after
+  // any late write response of the job that held it before.
+  assign job_open = status_front.valid && ({status_front.kind} == JOB_OPEN_EVENT);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int h = 0; h < JOBS; h++) handle_errors[h] <= '0;
+    end else begin
+      for (int h = 0; h < JOBS; h++) begin
+        if (job_open && (status_front.handle == HANDLE_W'(h))) begin
+          handle_errors[h] <= '0;
+        end else begin
+          handle_errors[h] <= handle_errors[h]
+              | ((status_intake.valid && (status_intake.handle == HANDLE_W'(h)))
+                 ? status_intake.errors : '0)
+              | ((status_combiner.valid && (status_combiner.handle == HANDLE_W'(h)))
+                 ? status_combiner.errors : '0);
+        end
+      end
+    end
+  end
+
+  assign send_errors = handle_errors[send_head.handle];
+
   // Take every job; decoded ones also wait for their code blocks
   assign job.ready = rst_n && send_ready && check_ready;
-  assign job_take  = job.valid && job.ready;
+  assign job_take = job.valid && job.ready;
 
   always_comb begin
     send_in = '0;
@@ -116,7 +151,7 @@ module sx_crc_output
     send_in.c = job.job.c;
     send_in.decode = job.decode;
     send_in.reject = job.job.reject;
-    send_in.outcome = outcome_e'(job.outcome);
+    send_in.outcome = job.outcome;
 
     check_in = '0;
     check_in.handle = job.job.handle;
@@ -306,6 +341,7 @@ module sx_crc_output
       .rst_n        (rst_n),
       .job_valid    (send_valid),
       .job          (send_head),
+      .job_errors   (send_errors),
       .job_pop      (send_pop),
       .done_valid   (done_valid),
       .done         (done_head),
@@ -346,17 +382,17 @@ module sx_crc_output
     status.r          <= cb_event_r;
     status.iterations <= cb_event_iterations;
     if (cb_event) begin
-      status.kind   <= CB_RESULT_EVENT;
+      {status.kind} <= CB_RESULT_EVENT;
       status.handle <= cb_event_handle;
       status.cb_ok  <= cb_event_ok;
       status.errors <= '0;
     end else if (sent_pending) begin
-      status.kind   <= JOB_DONE_EVENT;
+      {status.kind} <= JOB_DONE_EVENT;
       status.handle <= pending_handle;
       status.cb_ok  <= pending_tb_ok;
       status.errors <= pending_errors;
     end else begin
-      status.kind   <= JOB_DONE_EVENT;
+      {status.kind} <= JOB_DONE_EVENT;
       status.handle <= sent_handle;
       status.cb_ok  <= sent_tb_ok;
       status.errors <= sent_errors;

@@ -9,6 +9,7 @@ module sx_out_sender
     // Jobs in order, their results and the epoch messages
     input  logic                                              job_valid,
     input  send_job_t                                         job,
+    input  job_errors_t                                       job_errors,
     output logic                                              job_pop,
     input  logic                                              done_valid,
     input  job_done_t                                         done,
@@ -64,6 +65,8 @@ module sx_out_sender
   // Decision and its registered beat
   logic                         credit;
   logic                         message_due;
+  epoch_t                       epoch_gap;
+  logic                         cancel_ahead;
   logic                         held;
   logic                         send_message;
   logic                         send_header;
@@ -91,11 +94,16 @@ module sx_out_sender
   // Keep one beat of room for the beat in the stage
   assign credit = (out_count + COUNT_W'(stage_valid)) < COUNT_W'(OUT_QUEUE_DEPTH);
 
-  // A message goes after the jobs queued before it. A cancelled or failed job
-  // waits while a decoded result still lacks its commit or abort, so that its
-  // result follows the abort message.
+  // A message goes after the jobs queued before it. A cancelled job carries
+  // the epoch that opens after its abort, so it waits until the abort message
+  // of the epochs before that one has gone. A job that ends as array failed
+  // waits while a decoded result still lacks its commit or abort. A held job
+  // lets the next message go ahead of its position.
+  assign epoch_gap = job.epoch - oldest;
+  assign cancel_ahead = (epoch_gap != '0) && (epoch_gap < epoch_t'(HALF_EPOCHS));
   assign message_due = message_valid && (message.position == sequence_out);
-  assign held = job_valid && !job.decode && (job.outcome != OUTCOME_REJECTED) && uncovered;
+  assign held = job_valid && (((job.outcome == OUTCOME_CANCELLED) && cancel_ahead) ||
+                              ((job.outcome == OUTCOME_ARRAY_FAILED) && uncovered));
 
   assign read_word = {read_beat, 1'b0};
   assign committed_ahead = commit_word - read_word;
@@ -199,7 +207,11 @@ module sx_out_sender
     trailer_beat          = '0;
     trailer_beat[1:0]     = job.outcome;
     trailer_beat[7:4]     = job.reject;
-    trailer_beat[12]      = (job.outcome == OUTCOME_ARRAY_FAILED);
+    trailer_beat[8]       = job_errors.length_short;
+    trailer_beat[9]       = job_errors.length_long;
+    trailer_beat[10]      = job_errors.sb_read_error;
+    trailer_beat[11]      = job_errors.sb_write_error;
+    trailer_beat[12]      = job_errors.array_failed || (job.outcome == OUTCOME_ARRAY_FAILED);
     trailer_beat[255:224] = 32'(job.epoch);
     if (job.decode) begin
       trailer_beat[16]     = done.tb_ok;

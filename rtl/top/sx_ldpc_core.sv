@@ -38,6 +38,7 @@ module sx_ldpc_core
   sx_status_if status_intake ();
   sx_status_if status_combiner ();
   sx_status_if status_output ();
+  sx_status_if status_front ();
   sx_epoch_if epoch ();
   sx_commit_if ctx_commit ();
   sx_commit_if msg ();
@@ -62,6 +63,7 @@ module sx_ldpc_core
       .status_intake  (status_intake.collector),
       .status_combiner(status_combiner.collector),
       .status_output  (status_output.collector),
+      .status_front   (status_front.reporter),
       .cfg            (cfg.registers),
       .irq            (irq)
   );
@@ -146,18 +148,22 @@ module sx_ldpc_core
       .test  (lane_test.dut)
   );
 
-  // CRC and output
+  // CRC and output, with the error flags of the intake and the combiner for
+  // the trailers
   sx_crc_output u_output (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .job    (job_output.sink),
-      .check  (check.output_unit),
-      .readout(readout.reader),
-      .repair (repair.user),
-      .res    (res_out),
-      .status (status_output.reporter),
-      .drain  (drain_output.reporter),
-      .msg    (msg.follower)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .job            (job_output.sink),
+      .check          (check.output_unit),
+      .readout        (readout.reader),
+      .repair         (repair.user),
+      .res            (res_out),
+      .status         (status_output.reporter),
+      .status_front   (status_front.collector),
+      .status_intake  (status_intake.collector),
+      .status_combiner(status_combiner.collector),
+      .drain          (drain_output.reporter),
+      .msg            (msg.follower)
   );
 
   // Online test and repair

@@ -30,6 +30,7 @@ module sx_job_front_tb;
   sx_status_if st_intake ();
   sx_status_if st_combiner ();
   sx_status_if st_output ();
+  sx_status_if st_front ();
   sx_cfg_if cfg ();
 
   always #5 clk = ~clk;
@@ -49,6 +50,7 @@ module sx_job_front_tb;
       .status_intake  (st_intake),
       .status_combiner(st_combiner),
       .status_output  (st_output),
+      .status_front   (st_front),
       .cfg            (cfg),
       .irq            (irq)
   );
@@ -168,6 +170,17 @@ module sx_job_front_tb;
       close_q <= ep.close_request;
       ack_q   <= ep.abort_ack;
       sweep_q <= cfg.sweep_now;
+    end
+  end
+
+  // Push reports to the output unit
+  handle_t front_opens       [$];
+  int      front_kind_errors;
+
+  always @(posedge clk) begin
+    if (rst_n && st_front.valid) begin
+      front_opens.push_back(st_front.handle);
+      if (st_front.kind != st_front.EVENT_JOB_OPEN) front_kind_errors++;
     end
   end
 
@@ -477,6 +490,8 @@ module sx_job_front_tb;
     u_output.ready_percent = 100;
     started_count = 0;
     started_cycle.delete();
+    front_opens.delete();
+    front_kind_errors = 0;
     close_count = 0;
     ack_count = 0;
     sweep_now_count = 0;
@@ -1330,6 +1345,125 @@ module sx_job_front_tb;
     expect_equal("outstanding after the last take", dut.u_queue.outstanding, 0);
   endtask
 
+
+  // A code-block result that lands in the setup cycle of a read is seen, one
+  // that arrives in the setup cycle is not
+  task automatic test_bitmap_read_timing();
+    handle_t handle;
+    logic [31:0] rdata;
+    logic error;
+    write_reg(ADDR_CTRL, 32'h1);
+    push_job(short_desc(4), handle);
+    push_job(short_desc(5), handle);
+    wait_taken(2);
+    fork
+      apb_access(1'b0, STATUS_BASE + 12'(32 * 1) + 12'd8, '0, rdata, error);
+      begin
+        set_event(2, 0, 1, 8'd3, 1'b1, 6'd2, '0);
+        @(negedge clk);
+        clear_events();
+      end
+    join
+    expect_equal("CB_OK written in the setup cycle", rdata, 32'h8);
+    fork
+      apb_access(1'b0, STATUS_BASE + 12'(32 * 1) + 12'd8, '0, rdata, error);
+      begin
+        @(negedge clk);
+        set_event(2, 0, 1, 8'd4, 1'b1, 6'd2, '0);
+        @(negedge clk);
+        clear_events();
+      end
+    join
+    expect_equal("CB_OK while a result arrives", rdata, 32'h8);
+    read_status(1, 2, rdata);
+    expect_equal("CB_OK after the result", rdata, 32'h18);
+
+    // Results of another handle leave the row alone, and a push clears it
+    send_event(2, 0, 0, 8'd40, 1'b1, 6'd1, '0);
+    read_status(1, 2, rdata);
+    expect_equal("CB_OK of handle 1", rdata, 32'h18);
+    read_status(0, 3, rdata);
+    expect_equal("CB_OK of handle 0", rdata, 32'h100);
+    job_done(0);
+    job_done(1);
+    pulse_commit(8'd0);
+    wait_outstanding(0);
+    for (int i = 2; i < JOBS + 2; i++) push_job(short_desc(i), handle);
+    read_status(1, 2, rdata);
+    expect_equal("CB_OK after the handle is pushed again", rdata, 0);
+    read_status(0, 3, rdata);
+    expect_equal("CB_OK of handle 0 pushed again", rdata, 0);
+  endtask
+
+  // A start waits at the context table with start_pending set
+  task automatic test_start_pending();
+    handle_t handle;
+    int waited;
+    ctx_ready_percent = 0;
+    write_reg(ADDR_CTRL, 32'h1);
+    push_job(short_desc(3), handle);
+    waited = 0;
+    while (!ctx.valid && waited < 1000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!ctx.valid) fail("no start request");
+    for (int i = 0; i < 400; i++) begin
+      @(negedge clk);
+      if (ep.start_pending !== 1'b1) begin
+        fail("start_pending low while a request waits");
+        break;
+      end
+    end
+    expect_equal("jobs started while the table is busy", started_count, 0);
+    ctx_ready_percent = 100;
+    wait_taken(1);
+    expect_equal("jobs started", started_count, 1);
+    expect_equal("start_pending after the start", ep.start_pending, 0);
+  endtask
+
+  // Every push is reported to the output unit
+  task automatic test_push_report();
+    handle_t handle;
+    for (int i = 0; i < 5; i++) push_job(short_desc(i), handle);
+    wait_cycles(4);
+    expect_equal("push reports", front_opens.size(), 5);
+    foreach (front_opens[i]) expect_equal("reported handle", front_opens[i], i);
+    expect_equal("report kinds", front_kind_errors, 0);
+  endtask
+
+  // A rejected job frees its handle ahead of a running one, and a push waits
+  // for the next handle in order
+  task automatic test_free_out_of_order();
+    handle_t handle;
+    job_desc_t bad;
+    logic [31:0] data;
+    logic error;
+    bad = short_desc(1);
+    bad.qm = 3;
+    write_reg(ADDR_CTRL, 32'h1);
+    push_job(short_desc(0), handle);
+    for (int i = 1; i < JOBS; i++) push_job(bad, handle);
+    wait_taken(JOBS);
+    for (int i = 1; i < JOBS; i++) job_done(handle_t'(i));
+    wait_cycles(2);
+    read_reg(ADDR_STATUS, data);
+    expect_equal("handles in use", data[5:0], 1);
+    expect_equal("queue full", data[6], 1);
+    write_desc(short_desc(40));
+    push_only(handle, error);
+    if (!error) fail("push into a handle still in use accepted");
+    job_done(0);
+    pulse_commit(8'd0);
+    check_state(0, JOB_COMMITTED);
+    read_reg(ADDR_STATUS, data);
+    expect_equal("handles in use after the commit", data[5:0], 0);
+    expect_equal("queue full after the commit", data[6], 0);
+    push_only(handle, error);
+    if (error) fail("push refused with every handle free");
+    expect_equal("handle of the push", handle, 0);
+  endtask
+
   // ---------------------------------------------------------------------
   // Interrupt pin and statistics
 
@@ -1557,6 +1691,10 @@ module sx_job_front_tb;
   `SX_FRONT_TEST("commit", test_commit)
   `SX_FRONT_TEST("consumer_pace", test_consumer_pace)
   `SX_FRONT_TEST("free_after_take", test_free_after_take)
+  `SX_FRONT_TEST("bitmap_read_timing", test_bitmap_read_timing)
+  `SX_FRONT_TEST("start_pending", test_start_pending)
+  `SX_FRONT_TEST("push_report", test_push_report)
+  `SX_FRONT_TEST("free_out_of_order", test_free_out_of_order)
   `SX_FRONT_TEST("irq_pin", test_irq_pin)
   `SX_FRONT_TEST("statistics", test_statistics)
   `SX_FRONT_TEST("short_jobs", test_short_jobs)
@@ -1624,6 +1762,10 @@ module sx_job_front_tb;
         "commit",
         "consumer_pace",
         "free_after_take",
+        "bitmap_read_timing",
+        "start_pending",
+        "push_report",
+        "free_out_of_order",
         "irq_pin",
         "statistics",
         "short_jobs",

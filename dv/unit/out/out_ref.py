@@ -26,6 +26,7 @@ HANDLES = 32
 MODE_FULL, MODE_HALF, MODE_FAILED = 0, 1, 3
 OUTCOME_DECODED, OUTCOME_REJECTED, OUTCOME_CANCELLED, OUTCOME_ARRAY_FAILED = 0, 1, 2, 3
 KIND_RESULT, KIND_COMMIT, KIND_ABORT = 1, 2, 3
+ERROR_SHORT, ERROR_LONG, ERROR_SB_READ, ERROR_SB_WRITE = 1, 2, 4, 8
 ERROR_ARRAY_FAILED = 1 << 4
 
 # Record widths, shared with sx_out_tb.sv
@@ -167,6 +168,9 @@ class Model:
             self.uncovered = False
         return [(1, beat)]
 
+    def epoch_ahead(self, epoch):
+        return 0 < (epoch - self.oldest) % 256 < 128
+
     def job_packet(self, job):
         decoded = job["outcome"] == OUTCOME_DECODED
         header = KIND_RESULT | job["handle"] << 8 | job["epoch"] << 16
@@ -174,6 +178,7 @@ class Model:
         header |= (job["tbs"] if decoded else 0) << 64
         beats = [(0, header)]
         errors = ERROR_ARRAY_FAILED if job["outcome"] == OUTCOME_ARRAY_FAILED else 0
+        errors |= job.get("errors", 0)
         tb_ok = 0
         c = failed = iterations = bitmap = 0
         if decoded:
@@ -202,12 +207,17 @@ class Model:
             position = first_job + index
             while pending and pending[0]["position"] <= position:
                 beats += self.message_beat(pending.pop(0))
-            # A cancelled or failed job's result follows the abort of the
-            # decoded results before it
-            if job["outcome"] in (OUTCOME_CANCELLED, OUTCOME_ARRAY_FAILED):
+            # A cancelled job's result follows the abort message of the epochs
+            # before its own, and a failed job's the abort of the decoded
+            # results before it
+            if job["outcome"] == OUTCOME_CANCELLED:
+                while self.epoch_ahead(job["epoch"]) and pending:
+                    beats += self.message_beat(pending.pop(0))
+                assert not self.epoch_ahead(job["epoch"]), "scenario leaves a cancelled job without its abort"
+            if job["outcome"] == OUTCOME_ARRAY_FAILED:
                 while self.uncovered and pending:
                     beats += self.message_beat(pending.pop(0))
-                assert not self.uncovered, "scenario leaves a cancelled job without its abort"
+                assert not self.uncovered, "scenario leaves a failed job without its abort"
             packet, event = self.job_packet(job)
             beats += packet
             done_events.append(event)
@@ -376,6 +386,8 @@ class Scenario:
                             (67, 4, job["reject"]),
                             (71, 1, job["tb_crc24"]),
                             (72, 4, int(self.rng.integers(0, 4))),
+                            (76, 4, job.get("errors", 0)),
+                            (80, 4, job.get("stale", 0)),
                         ]
                     ),
                     JOB_W,
@@ -580,6 +592,34 @@ def main():
         s.plain_job(OUTCOME_ARRAY_FAILED, epoch),
     ]
     s.add_case("array_failed", failed, jobs, [], 5)
+    epoch += 1
+
+    # A cancelled job that reaches the unit before its abort message, with no
+    # decoded result awaiting a commit: the abort goes first
+    jobs = [
+        s.decoded_job(pick_size(rng, 2, 500, 3000, 1), 2, epoch, full),
+        s.plain_job(OUTCOME_CANCELLED, epoch + 2),
+        s.decoded_job(pick_size(rng, 2, 500, 3000, 1), 2, epoch + 2, full),
+    ]
+    s.add_case("cancel_before_abort", full, jobs, [(1, 0, epoch), (2, 1, epoch + 1), (3, 0, epoch + 2)], 6)
+    epoch += 3
+
+    # Length and soft-buffer flags reach the trailers; a flag reported for a
+    # handle before its push belongs to the job that held it before
+    jobs = [
+        s.decoded_job(pick_size(rng, 2, 500, 3000, 1), 2, epoch, full),
+        s.decoded_job(pick_size(rng, 1, 9000, 20000), 1, epoch, full),
+        s.plain_job(OUTCOME_REJECTED, epoch, reject=3),
+        s.decoded_job(pick_size(rng, 2, 100, 300, 1), 2, epoch, full),
+        s.decoded_job(pick_size(rng, 2, 500, 3000, 1), 2, epoch, full),
+    ]
+    jobs[0]["errors"] = ERROR_SHORT
+    jobs[1]["errors"] = ERROR_LONG | ERROR_SB_READ
+    jobs[1]["stale"] = ERROR_SB_WRITE
+    jobs[2]["errors"] = ERROR_SHORT
+    jobs[3]["stale"] = ERROR_SB_READ | ERROR_SB_WRITE
+    jobs[4]["errors"] = ERROR_SB_WRITE | ERROR_SB_READ
+    s.add_case("trailer_errors", full, jobs, [(5, 0, epoch)], 6)
 
     scenario.write(args.out)
     print(f"out_ref: {len(scenario.cases)} cases written to {args.out}")

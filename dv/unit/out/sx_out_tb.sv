@@ -75,20 +75,26 @@ module sx_out_tb;
   sx_repair_if repair_if ();
   sx_axis_if #(.DATA_W(RES_BUS_W)) res_if ();
   sx_status_if status_if ();
+  sx_status_if front_if ();
+  sx_status_if intake_if ();
+  sx_status_if combiner_if ();
   sx_drain_if drain_if ();
   sx_commit_if msg_if ();
 
   sx_crc_output dut (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .job    (job_if.sink),
-      .check  (check_if.output_unit),
-      .readout(readout_if.reader),
-      .repair (repair_if.user),
-      .res    (res_if.source),
-      .status (status_if.reporter),
-      .drain  (drain_if.reporter),
-      .msg    (msg_if.follower)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .job            (job_if.sink),
+      .check          (check_if.output_unit),
+      .readout        (readout_if.reader),
+      .repair         (repair_if.user),
+      .res            (res_if.source),
+      .status         (status_if.reporter),
+      .status_front   (front_if.collector),
+      .status_intake  (intake_if.collector),
+      .status_combiner(combiner_if.collector),
+      .drain          (drain_if.reporter),
+      .msg            (msg_if.follower)
   );
 
   task automatic error(string text);
@@ -215,7 +221,42 @@ module sx_out_tb;
     msg_if.valid = 1'b0;
   endtask
 
-  // Deliver the case's jobs in order, with each message behind the jobs it follows
+  // Report a push of the handle, or the length and soft-buffer flags of its
+  // job, for one cycle
+  task automatic report_open(handle_t handle);
+    front_if.valid  = 1'b1;
+    front_if.kind   = front_if.EVENT_JOB_OPEN;
+    front_if.handle = handle;
+    front_if.errors = '0;
+    @(negedge clk);
+    front_if.valid = 1'b0;
+  endtask
+
+  task automatic report_errors(handle_t handle, logic [3:0] flags);
+    if (flags[1:0] != '0) begin
+      intake_if.valid               = 1'b1;
+      intake_if.kind                = intake_if.EVENT_JOB_ERRORS;
+      intake_if.handle              = handle;
+      intake_if.errors              = '0;
+      intake_if.errors.length_short = flags[0];
+      intake_if.errors.length_long  = flags[1];
+    end
+    if (flags[3:2] != '0) begin
+      combiner_if.valid                 = 1'b1;
+      combiner_if.kind                  = combiner_if.EVENT_JOB_ERRORS;
+      combiner_if.handle                = handle;
+      combiner_if.errors                = '0;
+      combiner_if.errors.sb_read_error  = flags[2];
+      combiner_if.errors.sb_write_error = flags[3];
+    end
+    if (flags != '0) @(negedge clk);
+    intake_if.valid   = 1'b0;
+    combiner_if.valid = 1'b0;
+  endtask
+
+  // Deliver the case's jobs in order, with each message behind the jobs it
+  // follows. A job's flags are reported after its push and before its
+  // record; the stale flags stand for a late response of the handle's last job.
   task automatic run_jobs(int first_job, int jobs, int first_message, int messages);
     logic [JOB_W-1:0] record;
     int               message;
@@ -227,6 +268,9 @@ module sx_out_tb;
         message++;
       end
       record = job_mem[first_job+j];
+      report_errors(record[4:0], record[83:80]);
+      report_open(record[4:0]);
+      report_errors(record[4:0], record[79:76]);
       idle(int'(record[75:72]));
       job_if.valid             = 1'b1;
       job_if.job               = '0;
@@ -239,10 +283,10 @@ module sx_out_tb;
       job_if.decode            = record[66];
       job_if.job.reject        = reject_e'(record[70:67]);
       job_if.job.tb_crc24      = record[71];
-      if (record[66]) job_if.outcome = 2'd0;
-      else if (record[70:67] != '0) job_if.outcome = 2'd1;
-      else if (repair_if.mode == MODE_FAILED) job_if.outcome = 2'd3;
-      else job_if.outcome = 2'd2;
+      if (record[66]) job_if.outcome = OUTCOME_DECODED;
+      else if (record[70:67] != '0) job_if.outcome = OUTCOME_REJECTED;
+      else if (repair_if.mode == MODE_FAILED) job_if.outcome = OUTCOME_ARRAY_FAILED;
+      else job_if.outcome = OUTCOME_CANCELLED;
       do @(posedge clk); while (!job_if.ready);
       @(negedge clk);
       job_if.valid = 1'b0;
@@ -389,6 +433,9 @@ module sx_out_tb;
     check_if.req_iterations  = '0;
     msg_if.valid             = 1'b0;
     msg_if.epoch             = '0;
+    front_if.valid           = 1'b0;
+    intake_if.valid          = 1'b0;
+    combiner_if.valid        = 1'b0;
     readout_if.rd_hard       = '0;
     beat_index               = 0;
     cb_event_index           = 0;
