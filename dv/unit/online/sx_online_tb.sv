@@ -66,7 +66,7 @@ module sx_online_tb;
   int ack_delay;  // host acknowledge of an abort
   int resubmit;  // host resubmits aborted and cancelled jobs
   int start_slow;  // context table answers late
-  int start_busy;  // context table holds its ready low for hundreds of cycles
+  int start_busy;  // context table holds every other start for thousands of cycles
 
   // Jobs
   int job_epoch[JOBS_MAX];
@@ -943,8 +943,8 @@ module sx_online_tb;
     finish_case();
   endtask
 
-  // Starts wait hundreds of cycles at the context table while epochs close
-  // on an empty queue, on EPOCH_CLOSE and on an abort
+  // Every other start waits thousands of cycles at the context table, while
+  // EPOCH_CLOSE arrives and while a failing sweep aborts
   task automatic case_start_busy();
     reset_case("start_waits_at_table");
     cfg_bus.epoch_jobs = 6'd3;
@@ -952,21 +952,21 @@ module sx_online_tb;
     cb_min = 20;
     cb_max = 200;
     push_jobs(2);
+    wait (jobs_started == 1);
     wait (req_pending);
     repeat (20) @(posedge clk);
+    if (epoch_state[0] != 1) fail("epoch 0 not open");
     close_r <= 1'b1;
     @(posedge clk);
     close_r <= 1'b0;
     wait (jobs_started == 2);
-    push_jobs(4);
+    push_jobs(2);
+    wait (jobs_started == 3);
     wait (req_pending);
-    repeat (10) @(posedge clk);
+    break_group(0);
     cfg_bus.sweep_now = 1'b1;
     @(posedge clk);
     cfg_bus.sweep_now = 1'b0;
-    wait (jobs_started >= 4);
-    wait (req_pending);
-    break_group(9);
     wait_repair(400000);
     settle(600000);
     push_jobs(3);
