@@ -45,7 +45,7 @@ package sx_regs_pkg;
   localparam logic [31:0] RESET_SWEEP_FORCE = 32'h00001000;
   localparam logic [31:0] RESET_SB_BASE_LO = 32'h00000000;
   localparam logic [31:0] RESET_SB_BASE_HI = 32'h00000000;
-  localparam logic [31:0] RESET_SB_LAYOUT = 32'h00181710;
+  localparam logic [31:0] RESET_SB_LAYOUT = 32'h00191810;
   localparam logic [31:0] RESET_JOB_DESC0 = 32'h00000000;
   localparam logic [31:0] RESET_JOB_DESC1 = 32'h00000000;
   localparam logic [31:0] RESET_JOB_DESC2 = 32'h00000000;

@@ -37,6 +37,27 @@ module sx_crc_output_flat
     output logic        [RES_BUS_W-1:0] res_tdata,
     output logic                                          res_tlast,
     // Status
+    input  logic                                          status_front_valid,
+    input  logic        [1:0] status_front_kind,
+    input  handle_t                                       status_front_handle,
+    input  cb_t                                           status_front_r,
+    input  logic                                          status_front_cb_ok,
+    input  logic        [ITER_W-1:0] status_front_iterations,
+    input  job_errors_t                                   status_front_errors,
+    input  logic                                          status_intake_valid,
+    input  logic        [1:0] status_intake_kind,
+    input  handle_t                                       status_intake_handle,
+    input  cb_t                                           status_intake_r,
+    input  logic                                          status_intake_cb_ok,
+    input  logic        [ITER_W-1:0] status_intake_iterations,
+    input  job_errors_t                                   status_intake_errors,
+    input  logic                                          status_combiner_valid,
+    input  logic        [1:0] status_combiner_kind,
+    input  handle_t                                       status_combiner_handle,
+    input  cb_t                                           status_combiner_r,
+    input  logic                                          status_combiner_cb_ok,
+    input  logic        [ITER_W-1:0] status_combiner_iterations,
+    input  job_errors_t                                   status_combiner_errors,
     output logic                                          status_valid,
     output logic        [1:0] status_kind,
     output handle_t                                       status_handle,
@@ -61,6 +82,9 @@ module sx_crc_output_flat
   sx_repair_if repair ();
   sx_axis_if #(.DATA_W(RES_BUS_W)) res ();
   sx_status_if status ();
+  sx_status_if status_front ();
+  sx_status_if status_intake ();
+  sx_status_if status_combiner ();
   sx_drain_if drain ();
   sx_commit_if msg ();
 
@@ -70,7 +94,7 @@ module sx_crc_output_flat
   assign job.job     = job_job;
   assign job.epoch   = job_epoch;
   assign job.decode  = job_decode;
-  assign job.outcome = job_outcome;
+  assign job.outcome = outcome_e'(job_outcome);
 
   // CRC checks for the sequencer
   assign check.req_valid       = check_req_valid;
@@ -122,6 +146,30 @@ module sx_crc_output_flat
   assign msg.action = {>>{msg_action}};
   assign msg.epoch  = msg_epoch;
 
+  assign status_front.valid      = status_front_valid;
+  assign status_front.kind       = {>>{status_front_kind}};
+  assign status_front.handle     = status_front_handle;
+  assign status_front.r          = status_front_r;
+  assign status_front.cb_ok      = status_front_cb_ok;
+  assign status_front.iterations = status_front_iterations;
+  assign status_front.errors     = status_front_errors;
+
+  assign status_intake.valid      = status_intake_valid;
+  assign status_intake.kind       = {>>{status_intake_kind}};
+  assign status_intake.handle     = status_intake_handle;
+  assign status_intake.r          = status_intake_r;
+  assign status_intake.cb_ok      = status_intake_cb_ok;
+  assign status_intake.iterations = status_intake_iterations;
+  assign status_intake.errors     = status_intake_errors;
+
+  assign status_combiner.valid      = status_combiner_valid;
+  assign status_combiner.kind       = {>>{status_combiner_kind}};
+  assign status_combiner.handle     = status_combiner_handle;
+  assign status_combiner.r          = status_combiner_r;
+  assign status_combiner.cb_ok      = status_combiner_cb_ok;
+  assign status_combiner.iterations = status_combiner_iterations;
+  assign status_combiner.errors     = status_combiner_errors;
+
   sx_crc_output u_unit (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -131,6 +179,9 @@ module sx_crc_output_flat
       .repair (repair),
       .res    (res),
       .status (status),
+      .status_front   (status_front),
+      .status_intake  (status_intake),
+      .status_combiner(status_combiner),
       .drain  (drain),
       .msg    (msg)
   );

@@ -125,7 +125,7 @@ module sx_harq_combiner_flat
   assign job.job     = job_job;
   assign job.epoch   = job_epoch;
   assign job.decode  = job_decode;
-  assign job.outcome = job_outcome;
+  assign job.outcome = outcome_e'(job_outcome);
 
   // HARQ context check
   assign ctx.valid    = ctx_valid;

@@ -69,6 +69,13 @@ module sx_job_front_flat
     input  logic                      epoch_cancel_active,
     input  array_mode_e               epoch_mode,
     // Status from the intake
+    output logic                      status_front_valid,
+    output logic [               1:0] status_front_kind,
+    output handle_t                   status_front_handle,
+    output cb_t                       status_front_r,
+    output logic                      status_front_cb_ok,
+    output logic [        ITER_W-1:0] status_front_iterations,
+    output job_errors_t               status_front_errors,
     input  logic                      status_intake_valid,
     input  logic [               1:0] status_intake_kind,
     input  handle_t                   status_intake_handle,
@@ -117,6 +124,7 @@ module sx_job_front_flat
   sx_job_if job_output ();
   sx_ctx_if ctx ();
   sx_epoch_if epoch ();
+  sx_status_if status_front ();
   sx_status_if status_intake ();
   sx_status_if status_combiner ();
   sx_status_if status_output ();
@@ -216,6 +224,14 @@ module sx_job_front_flat
   assign status_output.iterations = status_output_iterations;
   assign status_output.errors     = status_output_errors;
 
+  assign status_front_valid      = status_front.valid;
+  assign status_front_kind       = status_front.kind;
+  assign status_front_handle     = status_front.handle;
+  assign status_front_r          = status_front.r;
+  assign status_front_cb_ok      = status_front.cb_ok;
+  assign status_front_iterations = status_front.iterations;
+  assign status_front_errors     = status_front.errors;
+
   // Configuration
   assign cfg_sb_base           = cfg.sb_base;
   assign cfg_cb_shift          = cfg.cb_shift;
@@ -244,6 +260,7 @@ module sx_job_front_flat
       .status_intake  (status_intake),
       .status_combiner(status_combiner),
       .status_output  (status_output),
+      .status_front   (status_front),
       .cfg            (cfg),
       .irq            (irq)
   );

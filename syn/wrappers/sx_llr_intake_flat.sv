@@ -53,7 +53,7 @@ module sx_llr_intake_flat
   assign job.job     = job_job;
   assign job.epoch   = job_epoch;
   assign job.decode  = job_decode;
-  assign job.outcome = job_outcome;
+  assign job.outcome = outcome_e'(job_outcome);
 
   // Runs
   assign runs_valid      = runs.valid;

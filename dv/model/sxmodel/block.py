@@ -47,8 +47,8 @@ class Config:
     epoch_jobs: int = 8
     sb_base: int = 0
     cb_shift: int = 16
-    half_shift: int = 23
-    slot_shift: int = 24
+    half_shift: int = 24
+    slot_shift: int = 25
 
     def register_writes(self):
         """Register writes that set this configuration and enable the block."""

@@ -39,8 +39,8 @@ class SlotContext:
 class Layout:
     base: int = 0
     cb_shift: int = 16
-    half_shift: int = 23
-    slot_shift: int = 24
+    half_shift: int = 24
+    slot_shift: int = 25
 
     def address(self, slot, half, cb, position):
         return (
