@@ -207,13 +207,13 @@ passes were dropped) used the file list of that time.
      - Register slack (ps)
      - Measured by
    * - ``sx_job_front``
-     - 101,039
-     - 16,550
-     - 6
-     - 15,319
-     - 376.0
-     - 1,911.6
-     - ``make synth UNITS=sx_job_front``, failed its memory check
+     - 66,490
+     - 11,799
+     - 9
+     - 11,677
+     - 365.4
+     - 1,906.3
+     - ``make synth UNITS=sx_job_front``
    * - ``sx_llr_intake``
      - 73,082
      - 11,934
@@ -295,11 +295,11 @@ passes were dropped) used the file list of that time.
      -
      - ``make synth UNITS=sx_ldpc_inline SYN_MEMORY_GB=12 SYN_TIME_LIMIT_H=2``
 
-The job front end synthesized but failed the memory check, because it keeps
-the code-block CRC bitmap of its 32 jobs (``u_status.cb_ok``, 32 × 160 bits,
-5,120 bits) in flops, not behind a RAM wrapper. Its worst path runs from the
-input ``cfg_failed_groups[10]`` to the output ``apb_prdata[10]`` through 5
-cells.
+The job front end keeps the code-block CRC bitmap of its 32 jobs (32 × 160
+bits) behind the RAM wrapper, and passes the memory check. An earlier run,
+with the bitmap still in flops, gave 101,039 cells and failed that check.
+Its worst path runs from the input ``cfg_failed_groups[0]`` to the output
+``apb_prdata[0]``.
 
 The full core and the node-processor array did not finish on the shared
 machine of this run, so the full-size design has not been synthesized or
