@@ -378,8 +378,13 @@ testbench must retry a push refused because the queue is full.
        fillers [7336, 7680)) and back-to-back base-graph switches
    * - ``harq_errors``
      - A read SLVERR in mid-job that repeats on every later read, write
-       errors on a retransmission and on new data, and HARQ mismatches of
-       Zc, C and base graph
+       errors on a retransmission and on new data, an rv3 retransmission
+       that reads in place a pending half whose rv2 retransmission or new
+       data saw a write error, followed by an rv1 retransmission after the
+       commit, and HARQ mismatches of Zc, C and base graph. The in-place
+       cases run with EPOCH_JOBS 2 and put a job on another slot after the
+       first job, so the retransmission with the write error waits for the
+       first commit and shares its epoch with the rv3 job only.
    * - ``review``
      - BG1 Zc 384 rv3 with E = 14,000 and active rows 0 to 6 and 36 to 45, a
        block that passes only through the read-only pass after its last

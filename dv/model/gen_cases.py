@@ -61,6 +61,7 @@ class Case:
     checks: list = field(default_factory=list)
     points: dict = field(default_factory=dict)
     intake: set = field(default_factory=set)
+    epochs: list = None
 
     def __post_init__(self):
         self.rng = np.random.default_rng(self.seed)
@@ -142,10 +143,10 @@ class Case:
         limit = 10 * math.log10((2 ** (2 * rate) - 1) / 2)
         return transmit.awgn_llrs(f_bits, limit + MARGINS[channel], self.rng)
 
-    # Faults on both halves, so the outcome does not depend on which half a slot writes
-    def fault(self, kind, slot, cb, burst):
+    # Faults on both halves by default, so the outcome does not depend on which half a slot writes
+    def fault(self, kind, slot, cb, burst, halves=(0, 1)):
         layout = self.config.layout()
-        for half in (0, 1):
+        for half in halves:
             address = layout.address(slot, half, cb, burst * harq.BURST_BYTES)
             getattr(self.faults, kind).add(address)
 
@@ -161,11 +162,13 @@ class Case:
         block = Block(self.config, self.faults)
         jobs = [entry.job for entry in self.entries]
         packets = [entry.packet for entry in self.entries]
-        return block.run(jobs, packets)
+        return block.run(jobs, packets, self.epochs)
 
     def write(self, directory, quiet=False):
-        if self.faults.write and self.config.epoch_jobs != 1:
-            raise RuntimeError(f"{self.name}: write faults need EPOCH_JOBS 1")
+        # A write fault meets later jobs of its slot in the same epoch only
+        # where the case gives the epochs, because the model needs the grouping
+        if self.faults.write and self.config.epoch_jobs != 1 and self.epochs is None:
+            raise RuntimeError(f"{self.name}: write faults need EPOCH_JOBS 1 or given epochs")
         results = self.run()
         for result in results:
             if result.unspecified:
@@ -526,6 +529,46 @@ def suite_harq_errors():
     case.expect(1, "see a write error", lambda r: r.errors == 8)
     case.expect(2, "decode alone", lambda r: r.read_half is None and r.errors == 0)
     cases.append(case)
+
+    # A retransmission reads in place a pending half with a write error. The
+    # filler job on another slot closes the first epoch, so the second job
+    # waits for its commit and opens the epoch it shares with the third.
+    # The rv3 job also writes the failed burst, so its write error has two
+    # causes, and only its decode from its own LLRs tells the rule apart.
+    h = valid_tbs(3000, 2)
+    for name, seed, renew in (("write_error_in_place_retx", SEED + 140, False),
+                              ("write_error_in_place_new_data", SEED + 150, True)):
+        case = Case(name, seed)
+        case.config = Config(epoch_jobs=2)
+        case.epochs = [0, 0, 1, 1, 2]
+        # Fault only the second half in the variant, which the first job never writes
+        if renew:
+            case.fault("write", slot=11, cb=0, burst=2, halves=(1,))
+        else:
+            case.fault("write", slot=11, cb=0, burst=13)
+        case.add("s", h, rv=0, g=7000, slot=11, channel="mild", note="bursts 0 to 7")
+        case.add("f", b, rv=0, rate=0.5, slot=12, channel="mild", note="filler on another slot")
+        if renew:
+            case.add("t", h, rv=0, g=7000, slot=11, channel="hard",
+                     note="new data, burst 2 fails")
+        else:
+            case.add("s", h, rv=2, new_data=False, g=7000, slot=11, channel="hard",
+                     note="burst 13 fails")
+        key = "t" if renew else "s"
+        case.add(key, h, rv=3, new_data=False, g=7000, slot=11, channel="hard",
+                 note="reads the pending half in place, which saw a write error")
+        case.add(key, h, rv=1, new_data=False, g=7000, slot=11, channel="mild",
+                 note="after the commit that empties the slot" if renew
+                 else "after the commit that keeps the slot from flipping")
+        case.expect(2, "see a write error", lambda r: r.errors == 8)
+        case.expect(3, "read nothing, decode alone and see a write error",
+                    lambda r: r.poisoned and r.read_half is None and r.errors == 8)
+        if renew:
+            case.expect(4, "find the slot empty", lambda r: r.read_half is None and r.errors == 0)
+        else:
+            case.expect(4, "read the first job's half",
+                        lambda r: r.read_half == 0 and r.write_half == 1 and r.errors == 0)
+        cases.append(case)
 
     # HARQ mismatch
     case = Case("harq_mismatch", SEED + 130)

@@ -506,7 +506,22 @@ def soft_buffer_fault_check():
         return False, f"write error not reported: {flags}"
     if results[2].read_half != results[1].read_half:
         return False, "the slot flipped after a write error"
-    return True, "read erasure, error flags and the no-flip rule"
+
+    # Same epoch: the third job reads the failed half in place as zeros
+    block = Block(config, Faults(write={layout.address(5, 1, 0, burst)}))
+    results = block.run([first, again, third], packets + [packets[0]], epochs=[0, 1, 1])
+    third_params = derive(third)
+    alone = raterec.recover(np.maximum(packets[0].ravel()[: third.g], -127), third_params, 2)
+    alone[third_params.filler_start : min(third_params.filler_end, third_params.ncb)] = raterec.LLR_MAX
+    alone[third_params.ncb :] = 0
+    stored = block.contexts.slots[5].halves[results[2].write_half]
+    if results[2].read_half is not None or not results[2].errors & ERR_SB_WRITE:
+        return False, "a job reading a failed half in place read it or lost the error"
+    if not np.array_equal(stored.buffers[0], alone):
+        return False, "a job reading a failed half in place combined stored values"
+    if block.contexts.slots[5].committed != results[0].write_half:
+        return False, "the slot flipped after an in-place read of a failed half"
+    return True, "read erasure, error flags, the no-flip rule and in-place reads of a failed half"
 
 
 def abort_resubmit_check():

@@ -99,6 +99,7 @@ class JobResult:
     read_error_bursts: list = field(default_factory=list)
     write_error_bursts: list = field(default_factory=list)
     epoch: int = 0
+    poisoned: bool = False
     unspecified: str = ""
 
     @property
@@ -223,7 +224,8 @@ class Block:
     Jobs run in push order. Without an epoch list every job is its own
     epoch and commits before the next job starts, which gives the same
     results as any grouping unless a write error meets a later job of the
-    same slot in the same epoch.
+    same slot in the same epoch. Such a job reads the pending half in place
+    as zeros and carries the write error.
     """
 
     def __init__(self, config=None, faults=None, slots=256):
@@ -292,6 +294,13 @@ class Block:
         if stored is not None and (stored.ncb, stored.k_prime) != (params.ncb, params.k_prime):
             result.unspecified = "reads a half written with another Ncb or K'"
 
+        # A pending half with a write error is read as zeros, so the job
+        # issues no read but keeps the half's coverage and reports the error
+        pending = self.contexts.slots[job.slot].pending
+        result.poisoned = read is not None and read == pending.half and pending.write_error
+        if result.poisoned:
+            result.read_half = None
+
         # The half records the longest transmission (the last code block's E),
         # while each code block's active rows follow its own transmission
         columns = tables.CODEWORD_COLUMNS[params.bg]
@@ -301,6 +310,8 @@ class Block:
             own = stored_coverage | raterec.covered_columns(params, count, columns)
             result.active_rows.append(active_rows(own, params.bg))
         read_span = harq.span(stored.coverage, params) if stored is not None else []
+        if result.poisoned:
+            read_span = []
         write_span = harq.span(coverage, params)
 
         # Rate recovery, combining and decoding per code block
@@ -352,7 +363,7 @@ class Block:
         # Soft-buffer errors and the stored half
         if result.read_error_bursts:
             result.errors |= ERR_SB_READ
-        if result.write_error_bursts:
+        if result.write_error_bursts or result.poisoned:
             result.errors |= ERR_SB_WRITE
         content = harq.Half(
             params.bg, params.zc, params.c, coverage, buffers, params.ncb, params.k_prime
