@@ -180,6 +180,15 @@ and their context line picks the drawn one.
 Results
 -------
 
+``make test`` ran the table (target ``test-mutants``) on an otherwise idle
+8-core machine in 600 s, the baseline included, with every baseline target
+passing. That run found the old text of rows 01 and 27 gone, because the
+output sender and the epoch manager were rewritten, so both rows left the
+table and a top-up draw added rows 32 and 33, which ``make mutants
+MUTANT_IDS="32 33"`` then killed (``test-out``, 44 s). The table now holds
+25 killed rows, 2 waived and 3 survivors. The first full run is described
+below.
+
 The first full run of ``make mutants`` (``MUTANT_JOBS=4``, 900 s limit) took
 3,027 s in total while the machine ran other sessions' synthesis, layout and
 simulation jobs at a load average of 40 to 73 on its 8 cores, so the times
@@ -233,8 +242,10 @@ again against that baseline.
    * - Result
      - Rows
    * - killed
-     - 01 03 04 05 06 07 08 09 10 11 12 13 15 16 17 18 20 21 22 23 24 25 26
-       27 29
+     - 03 04 05 06 07 08 09 10 11 12 13 15 16 17 18 20 21 22 23 24 25 26 29
+       32 33
+   * - left the table, line gone
+     - 01 27
    * - waived, equivalent
      - 28 31
    * - survived
