@@ -565,6 +565,9 @@ module sx_tb_top;
     if (u_mem.unwritten_beats > 0 && !write_faults)
       note_error($sformatf(
                  "%0d soft-buffer beats read that were never written", u_mem.unwritten_beats));
+    // Fail a negative run whose fault never found its moment
+    if (break_name != "" && !broken)
+      note_error($sformatf("testbench fault %s was never applied", break_name));
     repeat (4) @(posedge clk);
     if (error_count > 0) finish_fail(first_error);
     ended = 1;
