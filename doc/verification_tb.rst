@@ -492,7 +492,9 @@ Negative runs
 
 Each check of the testbench is shown to fire against the real top. A
 negative run makes one fault in the testbench, and it passes only when the
-run fails with the message of the check that the fault must trip.
+run fails with the message of the check that the fault must trip. A run
+whose fault never found its moment (no waiting request, for example) fails
+with its own message, so it cannot pass by accident.
 
 .. list-table::
    :header-rows: 1
@@ -508,9 +510,10 @@ run fails with the message of the check that the fault must trip.
      - The top's ``m_res_tvalid`` is forced low for one cycle while its beat
        waits for ``tready``
      - ``a_m_res_hold``
-   * - ``smoke/neg_b_early``
-     - ``m_sb_bvalid`` is forced high for one cycle before any write
-     - ``a_b_after_write``
+   * - ``smoke/neg_aw_hold``
+     - The top's ``m_sb_awvalid`` is forced low for one cycle while its
+       request waits for ``awready`` (60 % backpressure, so that one waits)
+     - ``a_aw_hold``
    * - ``smoke/neg_apb_enable``
      - ``apb_penable`` is forced high for one cycle without ``apb_psel``
      - ``a_apb_enable_select``
