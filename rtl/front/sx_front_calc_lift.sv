@@ -177,9 +177,12 @@ module sx_front_calc_lift
         zc_min <= zc_quotient + ZC_MIN_W'(zc_remainder != '0);
         work.rows.lbrm_zero <= work.job.desc.lbrm && (work.job.desc.tbs_lbrm == '0);
         work.job.row_len_low <= rows_product[E_W-1:0];
-        work.job.row_len_high <= rows_product[E_W-1:0] + E_W'(work.job.desc.nl);
+        // Equal shares leave no high code block, so the high E is the low E
+        work.job.row_len_high <= rows_product[E_W-1:0] +
+            ((work.job.r_high != work.job.c) ? E_W'(work.job.desc.nl) : '0);
         work.job.e_low <= llrs_product[E_W-1:0];
-        work.job.e_high <= llrs_product[E_W-1:0] + E_W'(work.nlqm);
+        work.job.e_high <= llrs_product[E_W-1:0] +
+            ((work.job.r_high != work.job.c) ? E_W'(work.nlqm) : '0);
       end
 
       SELECT: begin

@@ -219,9 +219,7 @@ module sx_harq_plan
           bg <= in_job.desc.bg;
           kprime <= in_job.kprime;
           arc_low <= in_job.cover_low;
-          // Take the low arc when no code block uses the high E, because the
-          // front end's high E is then one step longer than any transmission
-          arc_high <= (in_job.r_high == in_job.c) ? in_job.cover_low : in_job.cover_high;
+          arc_high <= in_job.cover_high;
           walk_work.slot <= in_snap.slot;
           walk_work.track <= track_index;
           walk_work.c <= in_job.c;

@@ -70,12 +70,13 @@ def split_e(g, nl, qm, c):
     q = g // nlqm
     low_rows = nl * (q // c)
     r_high = c - (q % c)
+    high_rows = low_rows + (nl if q % c else 0)
     return {
         "e_low": (qm * low_rows) & E_MASK,
-        "e_high": (qm * low_rows + nlqm) & E_MASK,
+        "e_high": (qm * high_rows) & E_MASK,
         "r_high": r_high,
         "row_len_low": low_rows & E_MASK,
-        "row_len_high": (low_rows + nl) & E_MASK,
+        "row_len_high": high_rows & E_MASK,
     }
 
 
