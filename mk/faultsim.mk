@@ -4,20 +4,12 @@ FAULTSIM_BUILD := $(BUILD)/faultsim
 
 .PHONY: faultsim
 
-faultsim:
+faultsim: tb-top-build
 	@mkdir -p $(FAULTSIM_BUILD)
-	@if [ ! -x $(FAULT_BUILD)/obj/sim ]; then \
-		echo "faultsim: building sx_tb_top with the port recorder"; \
-		mkdir -p $(FAULT_BUILD); \
-		$(VERILATOR) $(TB_TOP_FLAGS) -Mdir $(FAULT_BUILD)/obj -o sim -f $(TB_TOP_F) $(TB_CHK_F) \
-			-f dv/tb/tb.f --top-module sx_tb_top > $(FAULT_BUILD)/build.log 2>&1 \
-			|| (tail -20 $(FAULT_BUILD)/build.log; echo "FAIL faultsim build"; exit 1); \
-	else \
-		echo "faultsim: using the testbench build in $(FAULT_BUILD)/obj"; \
-	fi
+	@test -x $(TB_TOP_SIM) || (echo "FAIL faultsim build, see $(TB_BUILD)/top/build.log"; exit 1)
 	@echo "faultsim: recording group 5 lane 9 in a group test"
 	@$(PYTHON) dv/model/gen_fault_cases.py --out $(FAULTSIM_BUILD)/cases --suite zc192
-	@$(FAULT_BUILD)/obj/sim +case=$(FAULTSIM_BUILD)/cases/zc192 +label=faultsim/record \
+	@$(TB_TOP_SIM) +case=$(FAULTSIM_BUILD)/cases/zc192 +label=faultsim/record \
 		+seed=60 +backpressure=20 +latency=200 +faultsim_record=$(FAULTSIM_BUILD)/vectors.txt \
 		+verilator+rand+reset+2 +verilator+seed+60 > $(FAULTSIM_BUILD)/record.log 2>&1; \
 		grep -E '^(PASS|FAIL) |fault_record' $(FAULTSIM_BUILD)/record.log

@@ -68,13 +68,14 @@ tb-top-build:
 		fi; \
 	fi
 
-# Run a test list on the built testbench: $(call tb_run,LIST,NAME,WALL_SECONDS)
+# Run a test list on the built testbench:
+# $(call tb_run,LIST,NAME,WALL_SECONDS[,GENERATOR[,JOBS]])
 define tb_run
 	@mkdir -p $(RESULTS)
 	@if [ -x $(TB_TOP_SIM) ]; then \
 		$(PYTHON) dv/tb/run_cases.py --sim $(TB_TOP_SIM) --tests $(1) \
-			--cases $(TB_BUILD)/$(2)/cases --generator "$(TB_GENERATOR)" \
-			--logs $(TB_BUILD)/$(2)/logs --results $(RESULTS)/$(2).txt --jobs $(TB_JOBS) \
+			--cases $(TB_BUILD)/$(2)/cases --generator "$(or $(4),$(TB_GENERATOR))" \
+			--logs $(TB_BUILD)/$(2)/logs --results $(RESULTS)/$(2).txt --jobs $(or $(5),$(TB_JOBS)) \
 			--timeout $(3); \
 	else \
 		echo "FAIL top_build see $(TB_BUILD)/top/build.log" > $(RESULTS)/$(2).txt; \
