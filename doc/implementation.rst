@@ -107,6 +107,35 @@ needs more of both, and on a shared machine it should run alone::
 
    make synth UNITS=sx_ldpc_inline SYN_MEMORY_GB=12 SYN_TIME_LIMIT_H=2
 
+Full core
+~~~~~~~~~
+
+The full core is synthesized hierarchically::
+
+   make synth UNIT=sx_ldpc_inline
+   make synth UNIT=sx_ldpc_lookaside SYN_BLACKBOX=sx_ldpc_core
+
+With ``UNIT`` set, ``read_slang`` keeps the hierarchy, and
+``syn/share_modules.py`` merges the copies it makes of each instance, so every
+unique module is mapped once: the 400 lanes of the array are one
+``sx_np_lane``, the 25 groups one ``sx_np_group`` and the 400 shifter slices
+one ``sx_shift_slice``. Nothing is flattened across a module boundary, so no
+logic is shared or removed across one. OpenSTA then times the stitched
+netlist, so paths that cross unit boundaries are timed with the top's
+constraints. The file list is ``rtl/<UNIT>.f`` when it exists.
+``SYN_BLACKBOX`` leaves modules out as black boxes, so the lookaside run maps
+only the ring, the DMA engines and the host arbiter, and paths into and out
+of the core are not timed in it.
+
+Every endpoint is given to the deepest instance, down to two levels below the
+top, that holds it. The summary lists each such instance with its cells,
+flops, macros, area, endpoint count, failing endpoints and worst slack.
+``modules.rpt`` names every unique module with its instance count,
+``units_timing.rpt`` the worst endpoint of each instance, ``unit_paths.rpt``
+the worst path into each instance with fanout and slew, and ``failing.rpt``
+the 200 worst failing endpoints. The wall time and peak memory of Yosys and
+OpenSTA (``/usr/bin/time -v``) are in ``summary.txt`` and the printed table.
+
 The reports of a unit are written to ``build/syn/<unit>/``:
 
 .. list-table::

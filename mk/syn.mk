@@ -22,7 +22,26 @@ syn-tools:
 	@for tool in $(YOSYS) openroad sta; do \
 		command -v $$tool > /dev/null || { echo "syn: $$tool not found"; exit 1; }; done
 
-# Units run as separate jobs, so make -j2 synth builds two at a time
+# A top named by UNIT is synthesized hierarchically, each unique module once,
+# and timed as one stitched netlist (make synth UNIT=sx_ldpc_inline). Without
+# UNIT, the units run flattened as separate jobs, and make -j2 synth builds
+# two at a time. SYN_BLACKBOX names modules left out of a hierarchical run
+# (make synth UNIT=sx_ldpc_lookaside SYN_BLACKBOX=sx_ldpc_core).
+UNIT ?=
+SYN_BLACKBOX ?=
+HIER_FILELIST = $(if $(wildcard rtl/$(UNIT).f),rtl/$(UNIT).f,$(RTL_F))
+
+ifneq ($(strip $(UNIT)),)
+synth: syn-tools
+	@mkdir -p $(SYN_BUILD)
+	@echo "synth: $(UNIT) hierarchical, sources from $(HIER_FILELIST)"
+	@status=0; \
+	$(PYTHON) $(SYN_DIR)/synth.py unit --hier --unit $(UNIT) --top $(call syn_top,$(UNIT)) \
+		--wrapper "$(call syn_wrapper,$(UNIT))" --filelist $(HIER_FILELIST) --flow-home $(FLOW_HOME) \
+		--yosys $(YOSYS) --build $(SYN_BUILD)/$(UNIT) --blackbox $(SYN_BLACKBOX) || status=1; \
+	$(PYTHON) $(SYN_DIR)/synth.py summary --build $(SYN_BUILD) --units "$(UNIT)" || status=1; \
+	exit $$status
+else
 synth: syn-tools
 	@mkdir -p $(SYN_BUILD)
 	@echo "synth: units $(UNITS)"
@@ -30,6 +49,7 @@ synth: syn-tools
 	$(MAKE) --no-print-directory -k $(addprefix syn-unit-,$(UNITS)) || status=1; \
 	$(PYTHON) $(SYN_DIR)/synth.py summary --build $(SYN_BUILD) --units "$(UNITS)" || status=1; \
 	exit $$status
+endif
 
 syn-unit-%:
 	@$(PYTHON) $(SYN_DIR)/synth.py unit --unit $* --top $(call syn_top,$*) \

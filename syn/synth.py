@@ -50,13 +50,28 @@ def cap_memory():
 
 
 def run(command, log, env, limit):
-    """Run a tool with its output in a log; return the exit code, or None on a time-out."""
+    """Run a tool under /usr/bin/time with its output in a log; return the exit code, or None on a time-out."""
+    usage = pathlib.Path(str(log) + ".time")
     with open(log, "w") as handle:
         try:
-            return subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT, env=env,
-                                  timeout=limit, preexec_fn=cap_memory).returncode
+            return subprocess.run(["/usr/bin/time", "-v", "-o", str(usage)] + command, stdout=handle,
+                                  stderr=subprocess.STDOUT, env=env, timeout=limit,
+                                  preexec_fn=cap_memory).returncode
         except subprocess.TimeoutExpired:
             return None
+
+
+def parse_usage(path):
+    """Read the wall time in seconds and the peak memory in MB of one tool run."""
+    text = path.read_text() if path.exists() else ""
+    wall = re.search(r"Elapsed \(wall clock\) time \(h:mm:ss or m:ss\): (\S+)", text)
+    peak = re.search(r"Maximum resident set size \(kbytes\): (\d+)", text)
+    if not wall or not peak:
+        return None
+    seconds = 0.0
+    for part in wall.group(1).split(":"):
+        seconds = seconds * 60 + float(part)
+    return seconds, int(peak.group(1)) / 1024
 
 
 def parse_area(text):
@@ -97,6 +112,76 @@ def parse_timing(text):
     return result
 
 
+def parse_module_stats(text):
+    """Read the local cells, flops, macros and area of every module from a Yosys stat report."""
+    stats = {}
+    module = None
+    for line in text.splitlines():
+        head = re.match(r"^=== (.+) ===$", line)
+        if head:
+            module = head.group(1).lstrip("\\") if head.group(1) != "design hierarchy" else None
+            if module is not None:
+                stats[module] = {"cells": {}, "area": 0.0}
+            continue
+        if module is None:
+            continue
+        entry = re.match(r"^\s+(\d+)\s+([0-9.eE+-]+)\s{3}(\S+)\s*$", line)
+        if entry:
+            area = 0.0 if entry.group(2) == "-" else float(entry.group(2))
+            stats[module]["cells"][entry.group(3).lstrip("\\")] = (int(entry.group(1)), area)
+        area = re.match(r"^\s*Chip area for module '\\?(.+)': ([0-9.]+)", line)
+        if area:
+            stats[module]["area"] = float(area.group(2))
+    return stats
+
+
+def parse_instances(netlist):
+    """Return the module instances of every module of a hierarchical netlist."""
+    text = netlist.read_text()
+    bodies = re.findall(r"^module\s+(\\?\S+?)\s*\(.*?^endmodule", text, re.MULTILINE | re.DOTALL)
+    defined = [name.lstrip("\\") for name in bodies]
+    children = {name: [] for name in defined}
+    for match in re.finditer(r"^module\s+(\\?\S+?)\s*\((.*?)^endmodule", text, re.MULTILINE | re.DOTALL):
+        parent = match.group(1).lstrip("\\")
+        for kind, name in re.findall(r"^  (\\?\S+)\s+(\\?\S+)\s+\($", match.group(2), re.MULTILINE):
+            if kind.lstrip("\\") in children:
+                children[parent].append((kind.lstrip("\\"), name.lstrip("\\")))
+    return children
+
+
+def hierarchy_rows(out, top, depth=2):
+    """Total the cells, flops, macros and area of every instance down to a depth."""
+    stats = parse_module_stats((out / "area.rpt").read_text())
+    children = parse_instances(out / "netlist.v")
+    totals = {}
+
+    def total(module):
+        if module not in totals:
+            local = stats.get(module, {"cells": {}, "area": 0.0})
+            leaf = {name: value for name, value in local["cells"].items() if name not in children}
+            result = {"cells": sum(n for n, _ in leaf.values()),
+                      "flops": sum(n for name, (n, _) in leaf.items() if name.startswith("DFF")),
+                      "macros": sum(n for name, (n, _) in leaf.items() if name in MACROS),
+                      "area_um2": local["area"]}
+            for kind, _ in children.get(module, []):
+                for key, value in total(kind).items():
+                    result[key] += value
+            totals[module] = result
+        return totals[module]
+
+    rows = [(top, top, total(top))]
+
+    def walk(module, path, level):
+        for kind, name in children.get(module, []):
+            child = f"{path}/{name}" if path else name
+            rows.append((child, kind, total(kind)))
+            if level < depth:
+                walk(kind, child, level + 1)
+
+    walk(top, "", 1)
+    return rows, stats
+
+
 def synth_unit(args):
     out = pathlib.Path(args.build).resolve()
     out.mkdir(parents=True, exist_ok=True)
@@ -112,7 +197,9 @@ def synth_unit(args):
                SX_TOP=args.top, SX_SOURCES=" ".join(sources), SX_LIBS=" ".join(libs),
                SX_MACRO_LIBS=" ".join(macros), SX_DFF_LIB=dff, SX_DONT_USE=" ".join(DONT_USE),
                SX_ABC_SCRIPT=str(pathlib.Path(args.flow_home) / "scripts" / "abc_speed.script"),
-               SX_CLOCK_PS=str(CLOCK_PS), SX_SDC=str(SYN_DIR / "constraint.sdc"), SX_OUT=str(out))
+               SX_CLOCK_PS=str(CLOCK_PS), SX_SDC=str(SYN_DIR / "constraint.sdc"), SX_OUT=str(out),
+               SX_HIER="1" if args.hier else "0", SX_PYTHON=sys.executable,
+               SX_SHARE=str(SYN_DIR / "share_modules.py"), SX_BLACKBOX=" ".join(args.blackbox))
 
     print(f"synth: {args.unit}: Yosys on {args.top}, log in {out}/synth.log", flush=True)
     code = run([args.yosys, "-c", str(SYN_DIR / "synth.tcl")], out / "synth.log", env, TIME_LIMIT_S)
@@ -122,6 +209,11 @@ def synth_unit(args):
         print("\n".join(log[-20:]))
         print(f"synth: {args.unit}: FAILED (Yosys {reason})")
         return 1
+
+    rows = []
+    if args.hier:
+        rows, _ = hierarchy_rows(out, args.top)
+        env["SX_UNITS"] = " ".join(path for path, _, _ in rows[1:])
 
     print(f"synth: {args.unit}: OpenSTA, log in {out}/sta.log", flush=True)
     code = run(["sta", "-no_init", "-exit", str(SYN_DIR / "synth_sta.tcl")], out / "sta.log", env, TIME_LIMIT_S)
@@ -160,10 +252,41 @@ def synth_unit(args):
             elif words > 1 and bits > MEMORY_MAX_BITS:
                 problems.append(f"RAM not on a macro: {line}")
         result["rom_bits"] = rom_bits
+    # Total a hierarchical run from its modules, and check the total against Yosys
+    instance_lines = []
+    if args.hier:
+        top_total = rows[0][2]
+        whole = re.search(r"Chip area for top module .*?:\s*([0-9.]+)", (out / "area.rpt").read_text())
+        if whole is None or abs(float(whole.group(1)) - top_total["area_um2"]) > 0.01 * float(whole.group(1)):
+            problems.append("hierarchy area does not add up to the top module area")
+        result.update(top_total)
+        timing = {}
+        path = out / "units_timing.rpt"
+        if path.exists():
+            for line in path.read_text().splitlines()[1:]:
+                words = line.split()
+                timing[words[0]] = words[1:4]
+        else:
+            problems.append("no units_timing.rpt")
+        for instance, module, total in rows[1:]:
+            endpoints, failing, worst = timing.get(instance, ("0", "0", "none"))
+            instance_lines.append(f"instance {instance} {module} {total['cells']} {total['flops']} "
+                                  f"{total['macros']} {total['area_um2']:.1f} {endpoints} {failing} {worst}")
+
     problems += [f"no {field} in the reports" for field in FIELDS if field not in result]
+
+    # Record the wall time and peak memory of each tool
+    usage_lines = []
+    for tool, log in (("yosys", "synth.log"), ("sta", "sta.log")):
+        usage = parse_usage(out / (log + ".time"))
+        if usage is None:
+            problems.append(f"no run time of {tool}")
+        else:
+            usage_lines.append(f"usage_{tool} {usage[0]:.0f} {usage[1]:.0f}")
 
     lines = [f"unit {args.unit}", f"top {args.top}"]
     lines += [f"{field} {result[field]}" for field in FIELDS if field in result]
+    lines += usage_lines + instance_lines
     lines += [f"problem {problem}" for problem in problems]
     (out / "summary.txt").write_text("\n".join(lines) + "\n")
     if problems:
@@ -174,11 +297,19 @@ def synth_unit(args):
     return 0
 
 
+def print_table(header, rows):
+    widths = [max(len(str(row[i])) for row in rows + [header]) for i in range(len(header))]
+    for row in [header] + rows:
+        print("  ".join(str(cell).rjust(width) if i else str(cell).ljust(width)
+                        for i, (cell, width) in enumerate(zip(row, widths))))
+
+
 def summary(args):
     build = pathlib.Path(args.build)
     header = ("unit", "cells", "flops", "macros", "ROM bits", "area um2", "longest ps", "slack ps",
-              "reg slack ps")
+              "reg slack ps", "yosys s", "yosys MB", "sta s", "sta MB")
     rows = []
+    instances = []
     failed = 0
     for unit in args.units.split():
         path = build / unit / "summary.txt"
@@ -186,19 +317,24 @@ def summary(args):
         if path.exists():
             for line in path.read_text().splitlines():
                 key, _, value = line.partition(" ")
+                if key == "instance":
+                    instances.append(value.split())
                 fields.setdefault(key, value)
         if not path.exists() or "problem" in fields or any(f not in fields for f in FIELDS):
-            rows.append((unit, "FAILED", "", "", "", "", "", "", ""))
+            rows.append((unit, "FAILED") + ("",) * (len(header) - 2))
             failed += 1
             continue
+        yosys = fields.get("usage_yosys", "- -").split()
+        sta = fields.get("usage_sta", "- -").split()
         rows.append((unit, fields["cells"], fields["flops"], fields["macros"], fields["rom_bits"],
                      f"{float(fields['area_um2']):.0f}", fields["arrival_ps"], fields["slack_ps"],
-                     fields["reg_slack_ps"]))
-    widths = [max(len(str(row[i])) for row in rows + [header]) for i in range(len(header))]
+                     fields["reg_slack_ps"], yosys[0], yosys[1], sta[0], sta[1]))
     print("synth: summary, ASAP7 slow corner, clock 3000 ps")
-    for row in [header] + rows:
-        print("  ".join(str(cell).rjust(width) if i else str(cell).ljust(width)
-                        for i, (cell, width) in enumerate(zip(row, widths))))
+    print_table(header, rows)
+    if instances:
+        print("synth: units inside the hierarchical runs, timed in the stitched netlist")
+        print_table(("instance", "module", "cells", "flops", "macros", "area um2", "endpoints",
+                     "failing", "worst slack ps"), instances)
     print(f"synth: {len(rows) - failed} units passed, {failed} failed")
     return 1 if failed or not rows else 0
 
@@ -214,6 +350,8 @@ def main():
     unit.add_argument("--flow-home", required=True)
     unit.add_argument("--yosys", default="yosys")
     unit.add_argument("--build", required=True)
+    unit.add_argument("--hier", action="store_true")
+    unit.add_argument("--blackbox", nargs="*", default=[])
     table = sub.add_parser("summary")
     table.add_argument("--build", required=True)
     table.add_argument("--units", required=True)

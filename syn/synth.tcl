@@ -11,15 +11,46 @@ foreach lib [concat $::env(SX_LIBS) $::env(SX_MACRO_LIBS)] {
 }
 
 # Read the design
-read_slang -D SYNTHESIS -D SX_ASAP7_MACROS --ignore-assertions --top $top \
-  {*}$::env(SX_SOURCES)
+set hier [expr {[info exists ::env(SX_HIER)] && $::env(SX_HIER) eq "1"}]
+if {$hier} {
+  # Keep the hierarchy and merge the identical copies that the elaboration
+  # makes of each instance, so that every unique module is mapped once
+  read_slang -D SYNTHESIS -D SX_ASAP7_MACROS --ignore-assertions --keep-hierarchy \
+    --top $top {*}$::env(SX_SOURCES)
+  hierarchy -top $top
+  write_rtlil $out/elaborated.il
+  exec $::env(SX_PYTHON) $::env(SX_SHARE) --input $out/elaborated.il --output $out/shared.il \
+    --report $out/modules.rpt --top $top >@ stdout
+  file delete $out/elaborated.il
+  design -reset
+  foreach lib [concat $::env(SX_LIBS) $::env(SX_MACRO_LIBS)] {
+    read_liberty -lib -overwrite -setattr liberty_cell $lib
+  }
+  read_rtlil $out/shared.il
+  file delete $out/shared.il
+
+  # Leave out the modules named in SX_BLACKBOX, which are synthesized in
+  # their own run
+  if {[info exists ::env(SX_BLACKBOX)]} {
+    foreach module $::env(SX_BLACKBOX) {
+      blackbox $module
+    }
+  }
+} else {
+  read_slang -D SYNTHESIS -D SX_ASAP7_MACROS --ignore-assertions --top $top \
+    {*}$::env(SX_SOURCES)
+}
 hierarchy -check -top $top
 
 # Elaborate and check for latches. The coarse steps of synth run here without
-# its check and share passes, which did not finish in 20 minutes on the full
-# core and the node-processor array. The mapped netlist is checked at the end.
+# its check and share passes, which did not finish in 20 minutes on the
+# flattened core and node-processor array. The mapped netlist is checked at the
+# end. A hierarchical run maps each module on its own, so no logic is shared or
+# removed across a module boundary.
 yosys proc
-flatten
+if {!$hier} {
+  flatten
+}
 opt_expr
 opt_clean
 opt -nodffe -nosdff

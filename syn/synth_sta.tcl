@@ -18,3 +18,65 @@ report_checks -path_delay max -group_path_count 1 -digits 1 \
   -from [all_registers -clock_pins] -to [all_registers -data_pins] >> $report
 report_worst_slack -max -digits 1 >> $report
 report_tns -digits 1 >> $report
+
+# Worst slack of every endpoint, grouped by the unit that holds it. The units
+# are the instances named in SX_UNITS, and an endpoint belongs to the deepest
+# one that contains it.
+if {[info exists ::env(SX_HIER)] && $::env(SX_HIER) eq "1"} {
+  set prefixes [lsort -command {apply {{a b} {expr {[string length $b] - [string length $a]}}}} \
+    $::env(SX_UNITS)]
+  set macros [get_cells -quiet -hierarchical -filter "ref_name=~fake*"]
+  set endpoints [concat [all_registers -data_pins] [all_outputs]]
+  if {[llength $macros] > 0} {
+    set endpoints [concat $endpoints [get_pins -of_objects $macros -filter "direction==input"]]
+  }
+  set unit_worst [dict create]
+  set unit_pin [dict create]
+  set unit_count [dict create]
+  set unit_failing [dict create]
+  foreach pin $endpoints {
+    set slack [get_property $pin slack_max]
+    if {![string is double -strict $slack]} {
+      continue
+    }
+    set name [get_full_name $pin]
+    set unit "(top)"
+    foreach prefix $prefixes {
+      if {[string match "$prefix/*" $name]} {
+        set unit $prefix
+        break
+      }
+    }
+    dict incr unit_count $unit
+    if {$slack < 0} {
+      dict incr unit_failing $unit
+    }
+    if {![dict exists $unit_worst $unit] || $slack < [dict get $unit_worst $unit]} {
+      dict set unit_worst $unit $slack
+      dict set unit_pin $unit $pin
+    }
+  }
+
+  set units [open $::env(SX_OUT)/units_timing.rpt w]
+  puts $units "unit endpoints failing worst_slack_ps endpoint"
+  dict for {unit slack} $unit_worst {
+    set failing [expr {[dict exists $unit_failing $unit] ? [dict get $unit_failing $unit] : 0}]
+    puts $units [format "%s %d %d %.1f %s" $unit [dict get $unit_count $unit] $failing $slack \
+      [get_full_name [dict get $unit_pin $unit]]]
+  }
+  close $units
+
+  # Write the worst path into each unit, with fanout and slew on every stage
+  set paths $::env(SX_OUT)/unit_paths.rpt
+  close [open $paths w]
+  dict for {unit pin} $unit_pin {
+    set handle [open $paths a]
+    puts $handle "unit $unit"
+    close $handle
+    report_checks -path_delay max -to $pin -fields {fanout slew cap} -digits 1 >> $paths
+  }
+
+  # List the failing endpoints
+  report_checks -path_delay max -group_path_count 200 -endpoint_path_count 1 -slack_max 0 \
+    -format end -digits 1 > $::env(SX_OUT)/failing.rpt
+}
