@@ -17,6 +17,12 @@ RTL_F        := rtl/sx_ldpc_inline.f
 
 include $(sort $(wildcard mk/*.mk))
 
+# lint, elab and test may run side by side (make -j3), but each test target's
+# own prerequisites are built one at a time
+ifneq ($(MAKELEVEL),0)
+.NOTPARALLEL:
+endif
+
 .PHONY: all setup lint test elab clean help
 
 all: lint test elab

@@ -42,15 +42,25 @@ def main():
         return 1
     env = dict(os.environ, TMPDIR="/tmp", TERM=os.environ.get("TERM", "xterm"))
 
-    failures = 0
+    # Start every top at once, because each read is single-threaded
+    runs = []
     for top in tops:
-        print(f"elab: {top}", flush=True)
+        print(f"elab: {top} started", flush=True)
         script = build / f"{top}.ys"
         filelist = filelist_for(top, args.filelist)
         script.write_text(SCRIPT.format(filelist=filelist, top=top, build=build))
         log = build / f"{top}.log"
-        result = subprocess.run(["yosys", "-q", "-l", str(log), "-s", str(script)],
-                                capture_output=True, text=True, env=env)
+        for stale in (log, build / f"{top}_check.txt"):
+            if stale.exists():
+                stale.unlink()
+        process = subprocess.Popen(["yosys", "-q", "-l", str(log), "-s", str(script)],
+                                   stdout=subprocess.PIPE, stderr=subprocess.PIPE,
+                                   text=True, env=env)
+        runs.append((top, log, process))
+
+    failures = 0
+    for top, log, process in runs:
+        stdout, stderr = process.communicate()
         text = log.read_text() if log.exists() else ""
         check = build / f"{top}_check.txt"
         check_text = check.read_text() if check.exists() else ""
@@ -60,9 +70,9 @@ def main():
             problems.append("no problem count in the check report")
         elif int(found.group(1)) != 0:
             problems.append(found.group(0))
-        if result.returncode != 0:
-            print(result.stdout[-3000:] + result.stderr[-3000:] + text[-3000:])
-            print(f"elab: {top} FAILED (yosys exit {result.returncode})")
+        if process.returncode != 0:
+            print(stdout[-3000:] + stderr[-3000:] + text[-3000:])
+            print(f"elab: {top} FAILED (yosys exit {process.returncode})")
             failures += 1
         elif not check.exists():
             print(f"elab: {top} FAILED (no check report)")

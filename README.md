@@ -213,13 +213,14 @@ Other figures:
 
 ```
 make setup   # pinned Python packages (requirements.txt)
-make lint elab test
+make -j3 lint elab test
 ```
 
 `make test` ends with a line `N passed, N failed`. Test cases listed in
 `dv/known_issues.txt` are reported but do not fail the run. CI runs
-`.ci/run`, which installs what it needs and calls `make lint elab test`,
-and prints the run time of each target. Outside CI: `make test-top-long`
+`.ci/run`, which installs what it needs and calls `make -j3 lint elab test`,
+so that lint and elab run beside the tests, and prints the run time of each
+target. Outside CI: `make test-top-long`
 (longer random runs and the largest transport blocks), `make schedule`
 (layer orders and their stall report), `make tables`, `make fxloss`,
 `make faultsim`, `make synth`, `make pnr` and `make model` (protocol models
