@@ -20,6 +20,12 @@ MEMORY_LIMIT_GB = float(os.environ.get("SYN_MEMORY_GB", "10"))
 LIB_GROUPS = ("AO", "INVBUF", "OA", "SEQ", "SIMPLE")
 MACROS = ("fakeregfile_128x64", "fakeram7_64x256")
 DONT_USE = ("*x1p*_ASAP7*", "*xp*_ASAP7*", "SDF*", "ICG*")
+# Nets a hierarchical run may report as driven twice, each with its reason.
+# The lane test response is driven by the array only, and the shift network's
+# modport outputs of it are left undriven.
+DRIVER_EXCEPTIONS = (
+    r"multiple conflicting drivers for sx_ldpc_core\.\\lane_test\.resp_(valid|data|flags)\b",
+)
 FIELDS = ("cells", "area_um2", "macros", "flops", "rom_bits", "arrival_ps", "slack_ps",
           "reg_slack_ps", "startpoint", "endpoint")
 
@@ -112,7 +118,20 @@ def parse_timing(text):
     return result
 
 
-def parse_module_stats(text):
+def check_problems(path):
+    """Return the problems of a Yosys check report that have no written reason."""
+    if not path.exists():
+        return ["no check.rpt"]
+    text = path.read_text()
+    found = re.search(r"Found and reported (\d+) problems", text)
+    if found is None:
+        return ["no problem count in check.rpt"]
+    warnings = re.findall(r"^Warning: (.*)$", text, re.MULTILINE)
+    other = [line for line in warnings if not any(re.match(pattern, line) for pattern in DRIVER_EXCEPTIONS)]
+    if len(warnings) != int(found.group(1)):
+        return [f"check.rpt lists {len(warnings)} warnings for {found.group(1)} problems"]
+    return [f"check: {line}" for line in other[:20]]
+
     """Read the local cells, flops, macros and area of every module from a Yosys stat report."""
     stats = {}
     module = None
@@ -231,6 +250,9 @@ def synth_unit(args):
             result.update(parser(path.read_text()))
         else:
             problems.append(f"no {name}")
+
+    if args.hier:
+        problems += check_problems(out / "check.rpt")
 
     latches = out / "latches.rpt"
     found = re.search(r"(\d+) objects", latches.read_text()) if latches.exists() else None

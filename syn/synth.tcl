@@ -118,7 +118,17 @@ opt_clean -purge
 yosys rename -wire
 hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 insbuf -buf BUFx2_ASAP7_75t_R A Y
-check -assert -mapped
+if {$hier} {
+  # The shift network and the array share the lane test interface through its
+  # dut modport, and only the array drives the response, so the shift
+  # network's response outputs are undriven ports on the array's nets. A
+  # hierarchical run therefore reports these nets as driven twice. The checks
+  # are written to check.rpt, and synth.py fails on any other problem.
+  write_rtlil $out/mapped.il
+  tee -o $out/check.rpt check -mapped
+} else {
+  check -assert -mapped
+}
 
 # Report and write
 set all_libs {}
