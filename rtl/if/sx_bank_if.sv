@@ -8,13 +8,15 @@ interface sx_bank_if
   logic                          loaded_ready;
   decode_cb_t                    loaded_cb;
 
-  // Column read, data BANK_LAT cycles later; a write to the same address in
-  // the read cycle is forwarded to the read data
+  // Column read. The enable and address are given a cycle before the read
+  // issues, because the store registers them beside its macros. Data follows
+  // BANK_LAT cycles after the issue, and a write issued in the same cycle to
+  // the same address is forwarded to the read data.
   logic                          rd_en;
   logic [BANK_ADDR_W-1:0]        rd_addr;
   logic [LANES-1:0][POST_W-1:0]  rd_data;
 
-  // Column write
+  // Column write. The enable and address lead the data by one cycle.
   logic                          wr_en;
   logic [BANK_ADDR_W-1:0]        wr_addr;
   logic [LANES-1:0][POST_W-1:0]  wr_data;

@@ -15,6 +15,13 @@ interface sx_np_if
   logic [QRAM_ADDR_W-1:0] p1_qaddr;
   logic                   p1_iter0;
 
+  // Phase 1 a cycle ahead, for the check-store and sign-store reads
+  logic                   p1_next_valid;
+  logic                   p1_next_first;
+  logic [        ROW_W:0] p1_next_row;
+  logic [       EDGE_W:0] p1_next_edge;
+  logic                   p1_next_iter0;
+
   // Phase 2, in write order
   logic                   p2_valid;
   logic [            1:0] p2_slot;
@@ -46,6 +53,11 @@ interface sx_np_if
       output p1_edge,
       output p1_qaddr,
       output p1_iter0,
+      output p1_next_valid,
+      output p1_next_first,
+      output p1_next_row,
+      output p1_next_edge,
+      output p1_next_iter0,
       output p2_valid,
       output p2_slot,
       output p2_first,
@@ -72,6 +84,11 @@ interface sx_np_if
       input p1_edge,
       input p1_qaddr,
       input p1_iter0,
+      input p1_next_valid,
+      input p1_next_first,
+      input p1_next_row,
+      input p1_next_edge,
+      input p1_next_iter0,
       input p2_valid,
       input p2_slot,
       input p2_first,

@@ -3,6 +3,7 @@
 interface sx_readout_if
   import sx_pkg::*;
 ();
+  // Read given a cycle before it issues, hard decisions BANK_LAT cycles after
   logic                   rd_en;
   logic [BANK_ADDR_W-1:0] rd_addr;
   logic [LANES-1:0]       rd_hard;

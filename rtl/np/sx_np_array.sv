@@ -64,7 +64,6 @@ module sx_np_array
   logic                                           sign_read;
 
   // Update stage
-  logic                                           column_first_q;
   logic                                           column_normal_q;
   flight_t                                        column_slot_q;
   logic      [     QRAM_ADDR_W-1:0]               column_qaddr_q;
@@ -88,7 +87,6 @@ module sx_np_array
   logic                                           out_first_q;
   logic                                           out_last_q;
   flight_t                                        out_slot_q;
-  logic      [     BANK_ADDR_W-1:0]               out_addr_q;
   logic                                           parity_fail_q;
   logic      [LAYERS_IN_FLIGHT-1:0]               changed_q;
   logic                                           changed_now;
@@ -97,7 +95,6 @@ module sx_np_array
   logic                                           store_request;
   logic                                           store_write;
   logic                                           write_keep_q;
-  logic                                           out_keep_q;
   flight_t                                        store_slot;
   logic                                           done_q;
   flight_t                                        done_slot_q;
@@ -240,9 +237,10 @@ module sx_np_array
     end
   end
 
-  // Read the old check state with a layer's first column, and each edge's sign
-  assign check_read = np.p1_valid && np.p1_first && !np.p1_iter0;
-  assign sign_read  = np.p1_valid && !np.p1_iter0;
+  // Read the old check state for a layer's first column, and each edge's sign,
+  // a cycle ahead so that both reach the lanes with the column
+  assign check_read = np.p1_next_valid && np.p1_next_first && !np.p1_next_iter0;
+  assign sign_read  = np.p1_next_valid && !np.p1_next_iter0;
 
   always_ff @(posedge clk) begin
     if (np.p1_valid && np.p1_first) begin
@@ -253,10 +251,8 @@ module sx_np_array
   // Track the column in the update stage
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      column_first_q  <= 1'b0;
       column_normal_q <= 1'b0;
     end else begin
-      column_first_q  <= a_valid && a_first;
       column_normal_q <= np.p1_valid;
     end
   end
@@ -308,12 +304,10 @@ module sx_np_array
     write_slot_q   <= np.p2_slot;
     write_addr_q   <= np.p2_addr;
     write_keep_q   <= np.p2_read_only;
-    out_keep_q     <= write_keep_q;
     write_source_q <= c_source;
     out_first_q    <= write_first_q;
     out_last_q     <= write_last_q;
     out_slot_q     <= write_slot_q;
-    out_addr_q     <= write_addr_q;
   end
 
   // Take the edge of the entry for the sign store
@@ -374,7 +368,7 @@ module sx_np_array
       .clk    (clk),
       .en     (check_read || store_write),
       .wr_en  (!check_read),
-      .addr   (check_read ? np.p1_row : row_q[store_slot]),
+      .addr   (check_read ? np.p1_next_row : row_q[store_slot]),
       .wr_data(check_wr_data),
       .rd_data(check_rd_data)
   );
@@ -386,7 +380,7 @@ module sx_np_array
   ) u_sign_store (
       .clk    (clk),
       .rd_en  (sign_read),
-      .rd_addr(np.p1_edge),
+      .rd_addr(np.p1_next_edge),
       .rd_data(sign_rd_data),
       .wr_en  (write_q && !write_keep_q),
       .wr_addr(write_edge),
@@ -412,7 +406,7 @@ module sx_np_array
     for (int p = 0; p < LANES; p++) begin
       lane_column[p]   = lanes.data[p];
       lane_stored[p]   = check_t'(check_rd_data[p]);
-      lane_sign_old[p] = column_normal_q && sign_rd_data[p];
+      lane_sign_old[p] = np.p1_valid && sign_rd_data[p];
       lane_q_ram[p]    = q_rd_data[p*WORD_W+:WORD_W];
     end
   end
@@ -446,7 +440,6 @@ module sx_np_array
         .a_enable   (a_enable[q]),
         .a_first    (a_first),
         .a_iter0    (a_iter0),
-        .a_fresh    (column_first_q),
         .a_index    (a_index),
         .a_slot     (a_slot),
         .a_offset   (a_offset),
@@ -471,10 +464,11 @@ module sx_np_array
     );
   end
 
-  // Write the posteriors back
+  // Write the posteriors back. The store registers the enable and address
+  // beside its macros, so they leave here a cycle ahead of the data.
   always_comb begin
-    bank.wr_en   = out_q && !out_keep_q;
-    bank.wr_addr = out_addr_q;
+    bank.wr_en   = write_q && !write_keep_q;
+    bank.wr_addr = write_addr_q;
     for (int p = 0; p < LANES; p++) begin
       bank.wr_data[p] = lane_result[p];
     end

@@ -3,24 +3,32 @@
 module sx_np_array_chk
   import sx_pkg::*;
 (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       p1_valid,
-    input logic [1:0] p1_slot,
-    input logic       p1_first,
-    input logic       p1_last,
-    input logic       p1_iter0,
-    input logic       p2_valid,
-    input logic [1:0] p2_slot,
-    input logic       p2_first,
-    input logic       p2_last,
-    input logic       p2_read_only,
-    input logic       lanes_valid,
-    input logic       done_valid,
-    input logic       test_active,
-    input logic       check_read,
-    input logic       store_request,
-    input logic       store_pending
+    input logic            clk,
+    input logic            rst_n,
+    input logic            p1_valid,
+    input logic [     1:0] p1_slot,
+    input logic            p1_first,
+    input logic            p1_last,
+    input logic            p1_iter0,
+    input logic            p2_valid,
+    input logic [     1:0] p2_slot,
+    input logic            p2_first,
+    input logic            p2_last,
+    input logic            p2_read_only,
+    input logic            lanes_valid,
+    input logic            done_valid,
+    input logic            test_active,
+    input logic            check_read,
+    input logic            store_request,
+    input logic            store_pending,
+    input logic            p1_next_valid,
+    input logic            p1_next_iter0,
+    input logic [ ROW_W:0] check_row,
+    input logic [ ROW_W:0] store_row,
+    input logic            sign_read,
+    input logic            sign_write,
+    input logic [EDGE_W:0] sign_read_edge,
+    input logic [EDGE_W:0] sign_write_edge
 );
 
   localparam int DEGREE_MIN = 3;
@@ -137,6 +145,22 @@ module sx_np_array_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       !(store_pending && (store_request || check_read)));
 
+  // The state reads of a column issue a cycle ahead of it
+  a_state_read_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) p1_valid && !p1_iter0 |-> $past(
+      p1_next_valid && !p1_next_iter0
+  ));
+
+  // A state read never meets the write of the same row or edge, whose old
+  // value the RAM would return
+  a_check_read_after_store :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(check_read && store_request && check_row == store_row));
+
+  a_sign_read_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(sign_read && sign_write && sign_read_edge == sign_write_edge));
+
   // Group tests run while the array is idle
   a_test_alone :
   assert property (@(posedge clk) disable iff (!rst_n) test_active |-> !p1_valid && !p2_valid);
@@ -144,22 +168,30 @@ module sx_np_array_chk
 endmodule
 
 bind sx_np_array sx_np_array_chk u_sx_np_array_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .p1_valid     (np.p1_valid),
-    .p1_slot      (np.p1_slot),
-    .p1_first     (np.p1_first),
-    .p1_last      (np.p1_last),
-    .p1_iter0     (np.p1_iter0),
-    .p2_valid     (np.p2_valid),
-    .p2_slot      (np.p2_slot),
-    .p2_first     (np.p2_first),
-    .p2_last      (np.p2_last),
-    .p2_read_only (np.p2_read_only),
-    .lanes_valid  (lanes.valid),
-    .done_valid   (np.done_valid),
-    .test_active  (test.active),
-    .check_read   (check_read),
-    .store_request(store_request),
-    .store_pending(store_pending_q)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .p1_valid       (np.p1_valid),
+    .p1_slot        (np.p1_slot),
+    .p1_first       (np.p1_first),
+    .p1_last        (np.p1_last),
+    .p1_iter0       (np.p1_iter0),
+    .p2_valid       (np.p2_valid),
+    .p2_slot        (np.p2_slot),
+    .p2_first       (np.p2_first),
+    .p2_last        (np.p2_last),
+    .p2_read_only   (np.p2_read_only),
+    .lanes_valid    (lanes.valid),
+    .done_valid     (np.done_valid),
+    .test_active    (test.active),
+    .check_read     (check_read),
+    .store_request  (store_request),
+    .store_pending  (store_pending_q),
+    .p1_next_valid  (np.p1_next_valid),
+    .p1_next_iter0  (np.p1_next_iter0),
+    .check_row      (np.p1_next_row),
+    .store_row      (row_q[write_slot_q]),
+    .sign_read      (sign_read),
+    .sign_write     (write_q && !write_keep_q),
+    .sign_read_edge (np.p1_next_edge),
+    .sign_write_edge(write_edge)
 );

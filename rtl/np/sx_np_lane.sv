@@ -14,15 +14,20 @@ module sx_np_lane
     input logic   [OFFSET_W-1:0] a_offset,
     input check_t                stored,
     input logic                  own_state,
+    input logic                  sign_old,
 
     // Phase 1 update
     input  logic                   b_update,
     input  logic                   b_first,
-    input  logic                   b_iter0,
     input  logic    [ INDEX_W-1:0] b_index,
     input  flight_t                b_slot,
+    // Nothing reads these two since the old message arrives with the column.
+    // They stay because the fault-simulation wrapper and recorder connect the
+    // lane by port name.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                   b_iter0,
     input  logic    [OFFSET_W-1:0] b_offset,
-    input  logic                   sign_old,
+    /* verilator lint_on UNUSEDSIGNAL */
     output q_word_t                q_word,
 
     // Phase 2
@@ -69,45 +74,37 @@ module sx_np_lane
   endfunction
 
   // Slot state
-  mag_t                  min1_q            [FLIGHTS];
-  mag_t                  min2_q            [FLIGHTS];
-  logic    [INDEX_W-1:0] index_q           [FLIGHTS];
+  mag_t                  min1_q        [FLIGHTS];
+  mag_t                  min2_q        [FLIGHTS];
+  logic    [INDEX_W-1:0] index_q       [FLIGHTS];
   logic    [FLIGHTS-1:0] sign_q;
   logic    [FLIGHTS-1:0] hard_q;
 
   // Old check state of the layer in phase 1
   check_t                old_q;
+  check_t                own;
   check_t                fresh;
   check_t                old_view;
 
   // Arrival stage
   mag_t                  a_magnitude;
-  wide_t                 a_minus;
-  wide_t                 a_plus;
-  wide_t                 a_minus_negated;
-  wide_t                 a_plus_negated;
+  logic                  a_negative;
+  wide_t                 a_message;
+  wide_t                 a_sum;
+  wide_t                 a_negated;
   post_t                 column_q;
   logic                  hard_read_q;
-  post_t                 minus_q;
-  post_t                 plus_q;
-  mag_t                  minus_magnitude_q;
-  mag_t                  plus_magnitude_q;
-  logic                  old_sign_q;
-
-  // Update stage
-  logic                  negative;
-  mag_t                  first_magnitude;
-  logic                  first_negative;
-  wide_t                 first_sum;
-  wide_t                 first_negated;
   post_t                 q_value;
   mag_t                  magnitude;
+
+  // Update stage
   logic                  take_min1;
   mag_t                  next_min1;
   mag_t                  next_min2;
   logic    [INDEX_W-1:0] next_index;
   logic                  next_sign;
   logic                  next_hard;
+  check_t                slot_next;
   q_word_t               last_q;
 
   // Write stage
@@ -120,48 +117,37 @@ module sx_np_lane
   wide_t                 new_sum;
   post_t                 new_value;
 
-  // Pick the old check state. A group test reads slot 0 in place of the store.
-  assign fresh = own_state ?
-      '{min1: min1_q[0], min2: min2_q[0], index: index_q[0], sign: sign_q[0]}
-      : stored;
+  // Pick the old check state. A group test reads slot 0 in place of the
+  // store, with the update of the column before it forwarded, because that
+  // update lands in this cycle.
+  assign own = (b_update && b_slot == '0) ? slot_next : '{
+          min1: min1_q[0],
+          min2: min2_q[0],
+          index: index_q[0],
+          sign: sign_q[0]
+      };
+  assign fresh = own_state ? own : stored;
   assign old_view = a_fresh ? fresh : old_q;
 
-  // Form Q for both signs of the old message, whose sign arrives a cycle later
-  assign a_magnitude = a_iter0 ? '0 : ((a_index == old_view.index) ? old_view.min2 : old_view.min1);
-  assign a_minus = wide_t'(signed'(column)) - wide_t'(a_magnitude);
-  assign a_plus = wide_t'(signed'(column)) + wide_t'(a_magnitude);
-  assign a_minus_negated = wide_t'(a_magnitude) - wide_t'(signed'(column));
-  assign a_plus_negated = -wide_t'(signed'(column)) - wide_t'(a_magnitude);
-
+  // Keep the old state for the rest of the layer
   always_ff @(posedge clk) begin
-    column_q          <= column;
-    hard_read_q       <= column[POST_W-1];
-    minus_q           <= saturate(a_minus);
-    plus_q            <= saturate(a_plus);
-    minus_magnitude_q <= message(a_minus, a_minus_negated, a_offset);
-    plus_magnitude_q  <= message(a_plus, a_plus_negated, a_offset);
-    old_sign_q        <= old_view.sign;
+    if (a_fresh) begin
+      old_q <= fresh;
+    end
   end
 
-  // Form the first column of a layer in one step, from the fresh state
-  assign first_magnitude = b_iter0 ? '0 : ((b_index == fresh.index) ? fresh.min2 : fresh.min1);
-  assign first_negative = !b_iter0 && (fresh.sign ^ sign_old);
-  assign first_sum = first_negative ? wide_t'(signed'(column_q)) + wide_t'(first_magnitude) :
-      wide_t'(signed'(column_q)) - wide_t'(first_magnitude);
-  assign first_negated = first_negative ? -wide_t'(signed'(column_q)) - wide_t'(first_magnitude) :
-      wide_t'(first_magnitude) - wide_t'(signed'(column_q));
+  // Form Q from the old message, whose sign arrives with the column
+  assign a_magnitude = a_iter0 ? '0 : ((a_index == old_view.index) ? old_view.min2 : old_view.min1);
+  assign a_negative = !a_iter0 && (old_view.sign ^ sign_old);
+  assign a_message = a_negative ? -wide_t'(a_magnitude) : wide_t'(a_magnitude);
+  assign a_sum = wide_t'(signed'(column)) - a_message;
+  assign a_negated = a_message - wide_t'(signed'(column));
 
-  // Select Q by the old message sign
-  assign negative = old_sign_q ^ sign_old;
-
-  always_comb begin
-    if (b_first) begin
-      q_value   = saturate(first_sum);
-      magnitude = message(first_sum, first_negated, b_offset);
-    end else begin
-      q_value   = negative ? plus_q : minus_q;
-      magnitude = negative ? plus_magnitude_q : minus_magnitude_q;
-    end
+  always_ff @(posedge clk) begin
+    column_q    <= column;
+    hard_read_q <= column[POST_W-1];
+    q_value     <= saturate(a_sum);
+    magnitude   <= message(a_sum, a_negated, a_offset);
   end
 
   assign q_word = {hard_read_q, q_value};
@@ -175,28 +161,21 @@ module sx_np_lane
   assign next_sign = sign_q[b_slot] ^ q_value[POST_W-1];
   assign next_hard = hard_q[b_slot] ^ hard_read_q;
 
-  always_ff @(posedge clk) begin
-    if (b_update) begin
-      if (b_first) begin
-        min1_q[b_slot]  <= magnitude;
-        min2_q[b_slot]  <= MAG_MAX;
-        index_q[b_slot] <= b_index;
-        sign_q[b_slot]  <= q_value[POST_W-1];
-        hard_q[b_slot]  <= hard_read_q;
-      end else begin
-        min1_q[b_slot]  <= next_min1;
-        min2_q[b_slot]  <= next_min2;
-        index_q[b_slot] <= next_index;
-        sign_q[b_slot]  <= next_sign;
-        hard_q[b_slot]  <= next_hard;
-      end
+  always_comb begin
+    if (b_first) begin
+      slot_next = '{min1: magnitude, min2: MAG_MAX, index: b_index, sign: q_value[POST_W-1]};
+    end else begin
+      slot_next = '{min1: next_min1, min2: next_min2, index: next_index, sign: next_sign};
     end
   end
 
-  // Keep the old state for the rest of the layer
   always_ff @(posedge clk) begin
-    if (b_first) begin
-      old_q <= fresh;
+    if (b_update) begin
+      min1_q[b_slot]  <= slot_next.min1;
+      min2_q[b_slot]  <= slot_next.min2;
+      index_q[b_slot] <= slot_next.index;
+      sign_q[b_slot]  <= slot_next.sign;
+      hard_q[b_slot]  <= b_first ? hard_read_q : next_hard;
     end
   end
 

@@ -14,6 +14,11 @@ module sx_np_top
     input  logic        [          EDGE_W:0]              p1_edge,
     input  logic        [   QRAM_ADDR_W-1:0]              p1_qaddr,
     input  logic                                          p1_iter0,
+    input  logic                                          p1_next_valid,
+    input  logic                                          p1_next_first,
+    input  logic        [           ROW_W:0]              p1_next_row,
+    input  logic        [          EDGE_W:0]              p1_next_edge,
+    input  logic                                          p1_next_iter0,
     input  logic                                          p2_valid,
     input  logic        [               1:0]              p2_slot,
     input  logic                                          p2_first,
@@ -65,6 +70,11 @@ module sx_np_top
   assign np_if.p1_edge                 = p1_edge;
   assign np_if.p1_qaddr                = p1_qaddr;
   assign np_if.p1_iter0                = p1_iter0;
+  assign np_if.p1_next_valid           = p1_next_valid;
+  assign np_if.p1_next_first           = p1_next_first;
+  assign np_if.p1_next_row             = p1_next_row;
+  assign np_if.p1_next_edge            = p1_next_edge;
+  assign np_if.p1_next_iter0           = p1_next_iter0;
   assign np_if.p2_valid                = p2_valid;
   assign np_if.p2_slot                 = p2_slot;
   assign np_if.p2_first                = p2_first;

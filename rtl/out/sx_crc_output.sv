@@ -70,6 +70,7 @@ module sx_crc_output
   logic         [           KP_W-1:0]             issue_kprime;
   info_rot_t                                      issue_rotation;
   logic                                           unused_issue_busy;
+  logic                                           read_issued;
   column_meta_t                                   read_meta;
   logic                                           column_valid;
   logic         [         ZC_MAX-1:0]             column_bits;
@@ -272,6 +273,7 @@ module sx_crc_output
       .fill    (issue_fill),
       .busy    (unused_issue_busy),
       .readout (readout),
+      .issued  (read_issued),
       .meta    (read_meta)
   );
 
@@ -280,7 +282,7 @@ module sx_crc_output
       .rst_n              (rst_n),
       .mode               (repair.mode),
       .logical_to_physical(repair.logical_to_physical),
-      .read               (readout.rd_en),
+      .read               (read_issued),
       .read_meta          (read_meta),
       .hard               (readout.rd_hard),
       .column_valid       (column_valid),

@@ -16,6 +16,7 @@ module sx_out_issue
     output logic                             busy,
     // Bank reads and what each carries downstream
            sx_readout_if.reader              readout,
+    output logic                             issued,
     output column_meta_t                     meta
 );
 
@@ -134,22 +135,24 @@ module sx_out_issue
     end
   end
 
-  // Issue the reads
+  // Give the store each read a cycle ahead, because it registers the address
+  // beside its macros. The column data stays one cycle behind the address.
+  assign readout.rd_en   = rst_n && (issue || (busy && second));
+  assign readout.rd_addr = second ? second_addr : BANK_ADDR_W'(column);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      readout.rd_en <= 1'b0;
+      issued <= 1'b0;
     end else begin
-      readout.rd_en <= issue || (busy && second);
+      issued <= readout.rd_en;
     end
   end
 
   always_ff @(posedge clk) begin
     if (issue) begin
-      readout.rd_addr <= BANK_ADDR_W'(column);
-      meta            <= column_meta;
+      meta <= column_meta;
     end else if (second) begin
-      readout.rd_addr <= second_addr;
-      meta            <= second_meta;
+      meta <= second_meta;
     end
   end
 

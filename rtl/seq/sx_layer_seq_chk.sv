@@ -59,6 +59,7 @@ module sx_layer_seq_chk
   logic [      OWED-1:0][1:0] owed_slot;
   logic [$clog2(OWED):0]      owed_count;
   logic                       in_phase1;
+  logic                       read_issued;
 
   // Keep the slots of the layers whose outcome the array still owes
   always_ff @(posedge clk) begin
@@ -90,6 +91,15 @@ module sx_layer_seq_chk
     end
   end
 
+  // Follow each read into the cycle it issues, a cycle after its address
+  always_ff @(posedge clk) begin
+    if (!rst_n || !run) begin
+      read_issued <= 1'b0;
+    end else begin
+      read_issued <= rd_en;
+    end
+  end
+
   // Track whether a layer's phase 1 is open
   always_ff @(posedge clk) begin
     if (!rst_n || !run) begin
@@ -101,15 +111,15 @@ module sx_layer_seq_chk
 
   // Pipeline contract: shift one cycle and phase 1 four cycles after the read
   a_shift_after_read :
-  assert property (@(posedge clk) disable iff (!rst_n || !run) rd_en |=> shift_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !run) read_issued |=> shift_valid);
 
   a_phase1_after_read :
   assert property (@(posedge clk) disable iff (!rst_n || !run)
-      rd_en |-> ##(BANK_LAT + SHIFT_STAGES) p1_valid);
+      read_issued |-> ##(BANK_LAT + SHIFT_STAGES) p1_valid);
 
   a_no_stray_phase1 :
   assert property (@(posedge clk) disable iff (!rst_n || !run) p1_valid |-> $past(
-      rd_en, BANK_LAT + SHIFT_STAGES
+      read_issued, BANK_LAT + SHIFT_STAGES
   ));
 
   a_read_in_range :

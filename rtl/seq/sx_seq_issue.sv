@@ -17,7 +17,7 @@ module sx_seq_issue
     input  logic             [BANK_ADDR_W-1:0] clear_addr,
     input  logic                               free_valid,
     input  logic             [   FLIGHT_W-1:0] free_slot,
-    // Bank read
+    // Bank read, given a cycle ahead of the read
     output logic                               rd_en,
     output logic             [BANK_ADDR_W-1:0] rd_addr,
     // Shift network control, one cycle after the read
@@ -34,6 +34,12 @@ module sx_seq_issue
     output logic             [       EDGE_W:0] p1_edge,
     output logic             [QRAM_ADDR_W-1:0] p1_qaddr,
     output logic                               p1_iter0,
+    // Phase 1 a cycle ahead, for the array's state reads
+    output logic                               p1_next_valid,
+    output logic                               p1_next_first,
+    output logic             [        ROW_W:0] p1_next_row,
+    output logic             [       EDGE_W:0] p1_next_edge,
+    output logic                               p1_next_iter0,
     // Layer handed to the write side at its first read
     output logic                               layer_valid,
     output seq_write_layer_t                   layer,
@@ -155,8 +161,10 @@ module sx_seq_issue
     end
   end
 
-  assign rd_en             = issued;
-  assign rd_addr           = issued_read.addr;
+  // The store registers the read address near its macros, so the read leaves
+  // here in the cycle it fires and is taken with issued
+  assign rd_en             = fire && run;
+  assign rd_addr           = head.addr;
 
   // Hand the layer and its edges to the write side
   assign layer_valid       = issued && issued_read.first;
@@ -216,6 +224,12 @@ module sx_seq_issue
   assign p1_edge             = delay_op[P1_DELAY].edge_index;
   assign p1_qaddr            = delay_op[P1_DELAY].qaddr;
   assign p1_iter0            = delay_op[P1_DELAY].iter0;
+
+  assign p1_next_valid       = delay_valid[P1_DELAY-1] && run;
+  assign p1_next_first       = delay_op[P1_DELAY-1].first;
+  assign p1_next_row         = delay_op[P1_DELAY-1].row;
+  assign p1_next_edge        = delay_op[P1_DELAY-1].edge_index;
+  assign p1_next_iter0       = delay_op[P1_DELAY-1].iter0;
 
   // Mark the first read of each pass over the layers
   assign iteration_start     = issued && issued_read.first && issued_read.tag.iter_first;

@@ -28,6 +28,11 @@ module sx_seq_top
     output logic        [          EDGE_W:0]              np_p1_edge,
     output logic        [   QRAM_ADDR_W-1:0]              np_p1_qaddr,
     output logic                                          np_p1_iter0,
+    output logic                                          np_p1_next_valid,
+    output logic                                          np_p1_next_first,
+    output logic        [           ROW_W:0]              np_p1_next_row,
+    output logic        [          EDGE_W:0]              np_p1_next_edge,
+    output logic                                          np_p1_next_iter0,
     output logic                                          np_p2_valid,
     output logic        [               1:0]              np_p2_slot,
     output logic                                          np_p2_first,
@@ -94,6 +99,11 @@ module sx_seq_top
   assign np_p1_edge                    = np_if.p1_edge;
   assign np_p1_qaddr                   = np_if.p1_qaddr;
   assign np_p1_iter0                   = np_if.p1_iter0;
+  assign np_p1_next_valid              = np_if.p1_next_valid;
+  assign np_p1_next_first              = np_if.p1_next_first;
+  assign np_p1_next_row                = np_if.p1_next_row;
+  assign np_p1_next_edge               = np_if.p1_next_edge;
+  assign np_p1_next_iter0              = np_if.p1_next_iter0;
   assign np_p2_valid                   = np_if.p2_valid;
   assign np_p2_slot                    = np_if.p2_slot;
   assign np_p2_first                   = np_if.p2_first;

@@ -25,14 +25,18 @@ module sx_llr_store
   } bank_state_e;
 
   // Ownership
-  bank_state_e                                                state           [BANKS];
-  decode_cb_t                                                 parameters      [BANKS];
+  bank_state_e                                                state            [BANKS];
+  bank_state_e                                                state_next       [BANKS];
+  decode_cb_t                                                 parameters       [BANKS];
   logic                                                       claim_bank;
   logic                                                       next_decode;
   logic                                                       load_bank;
   logic                                                       decode_bank;
+  logic                                                       load_bank_next;
+  logic                                                       decode_bank_next;
   logic                                                       loading;
   logic                                                       decoding;
+  logic                                                       decoding_next;
   zc_t                                                        load_zc;
   logic                                                       claim;
   logic                                                       column;
@@ -48,20 +52,23 @@ module sx_llr_store
   col_t                                                       load_col;
   logic        [     ZC_MAX-1:0][      LLR_W-1:0]             load_column;
   logic        [      LANES-1:0][     POST_W-1:0]             load_data;
-  logic        [BANK_ADDR_W-1:0]                              load_addr;
+  logic                                                       load_next;
+  logic        [BANK_ADDR_W-1:0]                              load_addr_next;
 
-  // Bank ports
+  // Bank ports, a cycle ahead of the access
   logic        [      BANKS-1:0]                              bank_clear;
   logic        [      BANKS-1:0]                              bank_wr_en;
+  logic        [      BANKS-1:0]                              bank_wr_load;
   logic        [      BANKS-1:0][BANK_ADDR_W-1:0]             bank_wr_addr;
-  logic        [      BANKS-1:0][      LANES-1:0][POST_W-1:0] bank_wr_data;
   logic        [      BANKS-1:0]                              bank_rd_en;
   logic        [      BANKS-1:0][      LANES-1:0][POST_W-1:0] bank_rd_data;
   logic        [      BANKS-1:0]                              bank_rd_written;
 
   // Shared read port
+  logic                                                       read_next;
+  logic        [BANK_ADDR_W-1:0]                              read_addr_next;
+  logic                                                       forward_next;
   logic                                                       read;
-  logic        [BANK_ADDR_W-1:0]                              read_addr;
   logic                                                       forward;
   logic                                                       forward_q;
   logic        [      LANES-1:0][     POST_W-1:0]             forward_data_q;
@@ -87,6 +94,28 @@ module sx_llr_store
   assign finish = bank.finish_valid && bank.finish_ready;
 
   // Move banks through their owners
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      if (claim && claim_bank == 1'(b)) begin
+        state_next[b] = BANK_LOADING;
+      end else if (done && load_bank == 1'(b)) begin
+        state_next[b] = BANK_LOADED;
+      end else if (take && next_decode == 1'(b)) begin
+        state_next[b] = BANK_DECODING;
+      end else if (finish && decode_bank == 1'(b)) begin
+        state_next[b] = BANK_FREE;
+      end else begin
+        state_next[b] = state[b];
+      end
+    end
+  end
+
+  // The bank ports are registered, so their steering looks at the owners of
+  // the next cycle
+  assign load_bank_next   = claim ? claim_bank : load_bank;
+  assign decode_bank_next = take ? next_decode : decode_bank;
+  assign decoding_next    = (state_next[0] == BANK_DECODING) || (state_next[1] == BANK_DECODING);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int b = 0; b < BANKS; b++) begin
@@ -98,15 +127,7 @@ module sx_llr_store
       decode_bank <= 1'b0;
     end else begin
       for (int b = 0; b < BANKS; b++) begin
-        if (claim && claim_bank == 1'(b)) begin
-          state[b] <= BANK_LOADING;
-        end else if (done && load_bank == 1'(b)) begin
-          state[b] <= BANK_LOADED;
-        end else if (take && next_decode == 1'(b)) begin
-          state[b] <= BANK_DECODING;
-        end else if (finish && decode_bank == 1'(b)) begin
-          state[b] <= BANK_FREE;
-        end
+        state[b] <= state_next[b];
       end
       if (claim) begin
         load_bank  <= claim_bank;
@@ -163,7 +184,10 @@ module sx_llr_store
     end
   end
 
-  assign load_addr = BANK_ADDR_W'(load_col) + (load_odd ? BANK_ADDR_W'(ODD_OFFSET) : '0);
+  // Address the load write a cycle ahead
+  assign load_next = column || hold_odd;
+  assign load_addr_next = hold_odd ? BANK_ADDR_W'(load_col) + BANK_ADDR_W'(ODD_OFFSET) :
+      BANK_ADDR_W'(load.col);
 
   sx_store_scatter u_scatter (
       .clk                (clk),
@@ -176,41 +200,56 @@ module sx_llr_store
       .out_data           (load_data)
   );
 
-  // Share each bank's read port between the decoder and the readout
-  assign read      = bank.rd_en || readout.rd_en;
-  assign read_addr = readout.rd_en ? readout.rd_addr : bank.rd_addr;
-  assign forward   = read && bank.wr_en && (bank.wr_addr == read_addr);
+  // Share each bank's read port between the decoder and the readout. The
+  // decoder and the readout give their addresses a cycle ahead, and so does
+  // the write side.
+  assign read_next      = bank.rd_en || readout.rd_en;
+  assign read_addr_next = readout.rd_en ? readout.rd_addr : bank.rd_addr;
+  assign forward_next   = read_next && bank.wr_en && (bank.wr_addr == read_addr_next);
 
   // Steer writes and reads to the banks
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
       bank_clear[b] = claim && (claim_bank == 1'(b));
-      if (load_valid && load_bank == 1'(b)) begin
+      if (load_next && load_bank_next == 1'(b)) begin
         bank_wr_en[b]   = 1'b1;
-        bank_wr_addr[b] = load_addr;
-        bank_wr_data[b] = load_data;
+        bank_wr_load[b] = 1'b1;
+        bank_wr_addr[b] = load_addr_next;
       end else begin
-        bank_wr_en[b]   = bank.wr_en && decoding && (decode_bank == 1'(b));
+        bank_wr_en[b]   = bank.wr_en && decoding_next && (decode_bank_next == 1'(b));
+        bank_wr_load[b] = 1'b0;
         bank_wr_addr[b] = bank.wr_addr;
-        bank_wr_data[b] = bank.wr_data;
       end
-      bank_rd_en[b] = read && decoding && (decode_bank == 1'(b));
+      bank_rd_en[b] = read_next && decoding_next && (decode_bank_next == 1'(b));
     end
   end
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     sx_store_bank u_bank (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .clear     (bank_clear[b]),
-        .wr_en     (bank_wr_en[b]),
-        .wr_addr   (bank_wr_addr[b]),
-        .wr_data   (bank_wr_data[b]),
-        .rd_en     (bank_rd_en[b]),
-        .rd_addr   (read_addr),
-        .rd_data   (bank_rd_data[b]),
-        .rd_written(bank_rd_written[b])
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .clear       (bank_clear[b]),
+        .wr_en_next  (bank_wr_en[b]),
+        .wr_load_next(bank_wr_load[b]),
+        .wr_addr_next(bank_wr_addr[b]),
+        .rd_en_next  (bank_rd_en[b]),
+        .rd_addr_next(read_addr_next),
+        .load_data   (load_data),
+        .decode_data (bank.wr_data),
+        .rd_data     (bank_rd_data[b]),
+        .rd_written  (bank_rd_written[b])
     );
+  end
+
+  // Register the read and its forward check with the bank ports
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read    <= 1'b0;
+      forward <= 1'b0;
+    end else begin
+      read    <= read_next;
+      forward <= forward_next;
+    end
   end
 
   // Forward a write to the address being read, because the RAM returns old data

@@ -181,12 +181,13 @@ module sx_llr_store_chk
   a_no_column_with_done :
   assert property (@(posedge clk) disable iff (!rst_n) !(col_valid && done_valid));
 
-  // No write to a bank that is not decoding
+  // No write or read of a bank that is not decoding, in the cycle after the
+  // address arrives
   a_write_decoding :
-  assert property (@(posedge clk) disable iff (!rst_n) bank_wr_en |-> decoding);
+  assert property (@(posedge clk) disable iff (!rst_n) bank_wr_en |=> decoding);
 
   a_read_decoding :
-  assert property (@(posedge clk) disable iff (!rst_n) bank_rd_en || readout_rd_en |-> decoding);
+  assert property (@(posedge clk) disable iff (!rst_n) bank_rd_en || readout_rd_en |=> decoding);
 
   // The readout and the decoder never read in the same cycle
   a_readout_collision :

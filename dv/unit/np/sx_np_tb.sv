@@ -80,6 +80,10 @@ module sx_np_tb;
   int                  now;
   int                  bank_next;
   int                  write_next;
+
+  // Bank write address, a cycle ahead of its data
+  logic                   write_en_q;
+  logic [BANK_ADDR_W-1:0] write_addr_q;
   int                  done_next;
   int                  response_next;
   cycle_t              current;
@@ -158,12 +162,20 @@ module sx_np_tb;
   assign current = cycle_t'(cycle_mem[(now<cycles)?now : cycles-1][CYCLE_BITS-1:0]);
   assign setup   = case_t'(case_mem[current.index][CASE_BITS-1:0]);
 
+  // Give phase 1 of the next cycle ahead, as the sequencer does
+  assign np_if.p1_next_valid = rst_n && (now < cycles) && current.p1_valid;
+  assign np_if.p1_next_first = current.p1_first;
+  assign np_if.p1_next_row   = current.p1_row;
+  assign np_if.p1_next_edge  = current.p1_edge;
+  assign np_if.p1_next_iter0 = current.p1_iter0;
+
   // Play the schedule, keep the bank, and compare every write, layer and response
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       now            <= 0;
       bank_next      <= 0;
       write_next     <= 0;
+      write_en_q     <= 1'b0;
       done_next      <= 0;
       response_next  <= 0;
       np_if.p1_valid <= 1'b0;
@@ -179,20 +191,22 @@ module sx_np_tb;
       logic   [DATA_W-1:0] data;
 
       // Check a write and apply it to the bank
+      write_en_q   <= bank_if.wr_en;
+      write_addr_q <= bank_if.wr_addr;
       writes_seen = write_next;
-      if (bank_if.wr_en) begin
+      if (write_en_q) begin
         if (write_next >= write_count) begin
-          $display("np: unexpected write to %0d", bank_if.wr_addr);
+          $display("np: unexpected write to %0d", write_addr_q);
           errors[0]++;
         end else begin
           int expected_case;
           expected_case = int'(write_mem[write_next][4015:4008]);
           checks[expected_case]++;
-          if (bank_if.wr_addr !== write_mem[write_next][4007:4000] ||
+          if (write_addr_q !== write_mem[write_next][4007:4000] ||
               bank_if.wr_data !== write_mem[write_next][DATA_W-1:0]) begin
             if (errors[expected_case] < 4) begin
               $display("np: %s write %0d to %0d differs (expected address %0d)",
-                       names[expected_case], write_next, bank_if.wr_addr,
+                       names[expected_case], write_next, write_addr_q,
                        write_mem[write_next][4007:4000]);
               for (int p = 0; p < LANES; p++) begin
                 if (bank_if.wr_data[p] !== write_mem[write_next][p*POST_W+:POST_W]) begin
@@ -205,7 +219,7 @@ module sx_np_tb;
             errors[expected_case]++;
           end
         end
-        bank[bank_if.wr_addr] = bank_if.wr_data;
+        bank[write_addr_q] = bank_if.wr_data;
         writes_seen++;
       end
       write_next <= writes_seen;

@@ -66,6 +66,8 @@ module sx_out_tb;
   logic  [    LANES-1:0] bank             [           BANK_DEPTH];
   logic                  readable         [           BANK_DEPTH];
   logic                  in_check;
+  logic                  read_issued;
+  logic [BANK_ADDR_W-1:0] read_issued_addr;
 
   always #1 clk = ~clk;
 
@@ -116,14 +118,17 @@ module sx_out_tb;
     end
   end
 
-  // Answer readout reads a cycle later, only inside a check
+  // Take each read a cycle after its address, as the store does, and answer
+  // it a cycle later, only inside a check
   always @(posedge clk) begin
-    if (rst_n && readout_if.rd_en) begin
-      if (!in_check) error($sformatf("readout at address %0d outside a check", readout_if.rd_addr));
-      else if (!readable[readout_if.rd_addr]) begin
-        error($sformatf("readout of unused address %0d", readout_if.rd_addr));
+    read_issued      <= rst_n && readout_if.rd_en;
+    read_issued_addr <= readout_if.rd_addr;
+    if (rst_n && read_issued) begin
+      if (!in_check) error($sformatf("readout at address %0d outside a check", read_issued_addr));
+      else if (!readable[read_issued_addr]) begin
+        error($sformatf("readout of unused address %0d", read_issued_addr));
       end
-      readout_if.rd_hard <= bank[readout_if.rd_addr];
+      readout_if.rd_hard <= bank[read_issued_addr];
     end
   end
 

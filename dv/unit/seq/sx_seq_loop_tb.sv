@@ -235,21 +235,30 @@ module sx_seq_loop_tb;
     $finish;
   end
 
-  // Bank: registered read with the same-cycle write forwarded; the read-only
+  // Bank: each address is taken a cycle ahead of its access, as in the store,
+  // then a registered read with the same-cycle write forwarded; the read-only
   // pass writes nothing
-  logic [WRITE_LAG-1:0] read_only_delay = '0;
-  logic                 writing;
+  logic [  WRITE_LAG-1:0] read_only_delay = '0;
+  logic                   writing;
+  logic                   write_issued = 1'b0;
+  logic [BANK_ADDR_W-1:0] write_issued_addr;
+  logic                   read_issued = 1'b0;
+  logic [BANK_ADDR_W-1:0] read_issued_addr;
 
-  assign writing = bank_if.wr_en && !read_only_delay[WRITE_LAG-1];
+  assign writing = bank_if.wr_en && !read_only_delay[WRITE_LAG-2];
 
   always @(posedge clk) begin
-    read_only_delay <= {read_only_delay[WRITE_LAG-2:0], np_if.p2_valid && np_p2_read_only};
-    if (bank_if.rd_en) begin
-      bank_if.rd_data <= (writing && bank_if.wr_addr == bank_if.rd_addr) ? bank_if.wr_data :
-          memory[bank_if.rd_addr];
+    read_only_delay   <= {read_only_delay[WRITE_LAG-2:0], np_if.p2_valid && np_p2_read_only};
+    write_issued      <= writing;
+    write_issued_addr <= bank_if.wr_addr;
+    read_issued       <= bank_if.rd_en;
+    read_issued_addr  <= bank_if.rd_addr;
+    if (read_issued) begin
+      bank_if.rd_data <= (write_issued && write_issued_addr == read_issued_addr) ?
+          bank_if.wr_data : memory[read_issued_addr];
     end
-    if (writing) begin
-      memory[bank_if.wr_addr] = bank_if.wr_data;
+    if (write_issued) begin
+      memory[write_issued_addr] = bank_if.wr_data;
     end
   end
 

@@ -266,7 +266,13 @@ module sx_seq_tb;
   int         write_token      [2];
   int         decode_bank = 0;
 
+  // Reads issue a cycle after their address, as the store takes them
+  logic                   read_issued = 1'b0;
+  logic [BANK_ADDR_W-1:0] read_issued_addr;
+
   always @(posedge clk) begin
+    read_issued      <= rst_n && bank_if.rd_en;
+    read_issued_addr <= bank_if.rd_addr;
     if (rst_n && bank_if.loaded_valid && bank_if.loaded_ready) begin
       decode_bank <= decode_bank ^ 1;
       for (int a = 0; a < BANK_DEPTH; a++) begin
@@ -280,9 +286,9 @@ module sx_seq_tb;
         tokens[decode_bank][write_addr[WRITE_LAG-1]] = write_token[WRITE_LAG-1];
         $fdisplay(trace, "%0d W %0d %0d", cycle, write_addr[WRITE_LAG-1], write_token[WRITE_LAG-1]);
       end
-      if (bank_if.rd_en) begin
-        $fdisplay(trace, "%0d R %0d %0d", cycle, bank_if.rd_addr,
-                  tokens[decode_bank][bank_if.rd_addr]);
+      if (read_issued) begin
+        $fdisplay(trace, "%0d R %0d %0d", cycle, read_issued_addr,
+                  tokens[decode_bank][read_issued_addr]);
       end
       write_valid    <= {write_valid[0], np_if.p2_valid && !np_p2_read_only};
       write_addr[0]  <= int'(np_if.p2_addr);

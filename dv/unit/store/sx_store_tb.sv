@@ -44,11 +44,17 @@ module sx_store_tb;
   int                               order_errors;
   logic                             in_decode;
 
-  // Expected read data, one cycle behind the request
+  // Expected read data, two cycles behind the address, because the store
+  // takes every address a cycle ahead of its access
   logic                             check_read;
   logic                             check_readout;
   logic  [   LANES-1:0][POST_W-1:0] expected_q;
   logic  [   LANES-1:0]             mask_q;
+  logic                             issue_read;
+  logic                             issue_readout;
+  logic  [   LANES-1:0][POST_W-1:0] issue_expected;
+  logic  [   LANES-1:0]             issue_mask;
+  logic  [   LANES-1:0][POST_W-1:0] drive_wr_data;
   logic  [   LANES-1:0][POST_W-1:0] drive_expected;
   logic  [   LANES-1:0]             drive_mask;
 
@@ -108,10 +114,19 @@ module sx_store_tb;
         end
       end
     end
-    check_read    <= bank_if.rd_en;
-    check_readout <= readout_if.rd_en;
-    expected_q    <= drive_expected;
-    mask_q        <= drive_mask;
+    issue_read     <= bank_if.rd_en;
+    issue_readout  <= readout_if.rd_en;
+    issue_expected <= drive_expected;
+    issue_mask     <= drive_mask;
+    check_read     <= issue_read;
+    check_readout  <= issue_readout;
+    expected_q     <= issue_expected;
+    mask_q         <= issue_mask;
+  end
+
+  // Give the write data in the cycle after its address
+  always @(posedge clk) begin
+    bank_if.wr_data <= drive_wr_data;
   end
 
   // Watch the ownership behaviour
@@ -209,7 +224,7 @@ module sx_store_tb;
           bank_if.rd_addr    = record[20:13];
           bank_if.wr_en      = record[21];
           bank_if.wr_addr    = record[29:22];
-          bank_if.wr_data    = record[64+:LANES*POST_W];
+          drive_wr_data      = record[64+:LANES*POST_W];
           readout_if.rd_en   = record[30];
           readout_if.rd_addr = record[38:31];
           drive_expected     = record[64+LANES*POST_W+:LANES*POST_W];
@@ -260,6 +275,8 @@ module sx_store_tb;
     in_decode     = 1'b0;
     check_read    = 1'b0;
     check_readout = 1'b0;
+    issue_read    = 1'b0;
+    issue_readout = 1'b0;
     if (!$value$plusargs("vectors=%s", folder)) begin
       $display("store: no +vectors= folder given");
       $display("FAIL store_vectors");
@@ -296,7 +313,7 @@ module sx_store_tb;
     bank_if.rd_addr      = '0;
     bank_if.wr_en        = 1'b0;
     bank_if.wr_addr      = '0;
-    bank_if.wr_data      = '0;
+    drive_wr_data        = '0;
     bank_if.finish_valid = 1'b0;
     readout_if.rd_en     = 1'b0;
     readout_if.rd_addr   = '0;
