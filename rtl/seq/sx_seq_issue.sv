@@ -78,7 +78,11 @@ module sx_seq_issue
   logic         [QRAM_ADDR_W-1:0] qaddr;
 
   logic                           issued;
+  // The store takes the address a cycle ahead, so the issued copy keeps an
+  // address field that nothing reads
+  /* verilator lint_off UNUSEDSIGNAL */
   seq_read_t                      issued_read;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic         [   FLIGHT_W-1:0] issued_slot;
   logic         [QRAM_ADDR_W-1:0] issued_qaddr;
 
