@@ -26,9 +26,11 @@ syn-tools:
 # and timed as one stitched netlist (make synth UNIT=sx_ldpc_inline). Without
 # UNIT, the units run flattened as separate jobs, and make -j2 synth builds
 # two at a time. SYN_BLACKBOX names modules left out of a hierarchical run
-# (make synth UNIT=sx_ldpc_lookaside SYN_BLACKBOX=sx_ldpc_core).
+# (make synth UNIT=sx_ldpc_lookaside SYN_BLACKBOX=sx_ldpc_core), and
+# SYN_TIMING_ONLY=1 times the netlist of the last run again without Yosys.
 UNIT ?=
 SYN_BLACKBOX ?=
+SYN_TIMING_ONLY ?=
 HIER_FILELIST = $(if $(wildcard rtl/$(UNIT).f),rtl/$(UNIT).f,$(RTL_F))
 
 ifneq ($(strip $(UNIT)),)
@@ -38,7 +40,7 @@ synth: syn-tools
 	@status=0; \
 	$(PYTHON) $(SYN_DIR)/synth.py unit --hier --unit $(UNIT) --top $(call syn_top,$(UNIT)) \
 		--wrapper "$(call syn_wrapper,$(UNIT))" --filelist $(HIER_FILELIST) --flow-home $(FLOW_HOME) \
-		--yosys $(YOSYS) --build $(SYN_BUILD)/$(UNIT) --blackbox $(SYN_BLACKBOX) || status=1; \
+		--yosys $(YOSYS) --build $(SYN_BUILD)/$(UNIT) --blackbox $(SYN_BLACKBOX) $(if $(SYN_TIMING_ONLY),--timing-only) || status=1; \
 	$(PYTHON) $(SYN_DIR)/synth.py summary --build $(SYN_BUILD) --units "$(UNIT)" || status=1; \
 	exit $$status
 else

@@ -132,6 +132,9 @@ def check_problems(path):
         return [f"check.rpt lists {len(warnings)} warnings for {found.group(1)} problems"]
     return [f"check: {line}" for line in other[:20]]
 
+
+def parse_module_stats(text):
+
     """Read the local cells, flops, macros and area of every module from a Yosys stat report."""
     stats = {}
     module = None
@@ -204,8 +207,10 @@ def hierarchy_rows(out, top, depth=2):
 def synth_unit(args):
     out = pathlib.Path(args.build).resolve()
     out.mkdir(parents=True, exist_ok=True)
+    keep = {"synth.log", "synth.log.time", "netlist.v", "area.rpt", "check.rpt", "latches.rpt",
+            "memories.rpt", "modules.rpt", "mapped.il"} if args.timing_only else set()
     for old in out.glob("*"):
-        if old.is_file():
+        if old.is_file() and old.name not in keep:
             old.unlink()
     root = pathlib.Path(".").resolve()
     sources = [str(root / name) for name in units.sources(args.filelist, root)]
@@ -221,7 +226,11 @@ def synth_unit(args):
                SX_SHARE=str(SYN_DIR / "share_modules.py"), SX_BLACKBOX=" ".join(args.blackbox))
 
     print(f"synth: {args.unit}: Yosys on {args.top}, log in {out}/synth.log", flush=True)
-    code = run([args.yosys, "-c", str(SYN_DIR / "synth.tcl")], out / "synth.log", env, TIME_LIMIT_S)
+    if args.timing_only:
+        print(f"synth: {args.unit}: timing the netlist of the last run again", flush=True)
+        code = 0 if (out / "netlist.v").exists() else 1
+    else:
+        code = run([args.yosys, "-c", str(SYN_DIR / "synth.tcl")], out / "synth.log", env, TIME_LIMIT_S)
     if code != 0:
         reason = "time-out" if code is None else f"exit {code}"
         log = (out / "synth.log").read_text(errors="replace").splitlines()
@@ -373,6 +382,7 @@ def main():
     unit.add_argument("--yosys", default="yosys")
     unit.add_argument("--build", required=True)
     unit.add_argument("--hier", action="store_true")
+    unit.add_argument("--timing-only", action="store_true")
     unit.add_argument("--blackbox", nargs="*", default=[])
     table = sub.add_parser("summary")
     table.add_argument("--build", required=True)
