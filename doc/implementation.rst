@@ -324,6 +324,106 @@ passes were dropped) used the file list of that time.
      -
      - ``make synth UNITS=sx_ldpc_inline SYN_MEMORY_GB=12 SYN_TIME_LIMIT_H=2``
 
+The hierarchical run of the full core (``make synth UNIT=sx_ldpc_inline``,
+on main of 2026-12-20 before the store, array and sequencer timing changes)
+mapped 96 unique modules for 1,454 instances. Its units, timed in the
+stitched netlist:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Cells
+     - Flops
+     - Macros
+     - Area (µm²)
+   * - ``u_front`` (``sx_job_front``)
+     - 71,212
+     - 12,867
+     - 9
+     - 12,524
+   * - ``u_intake`` (``sx_llr_intake``)
+     - 67,676
+     - 11,952
+     - 0
+     - 10,256
+   * - ``u_raterec`` (``sx_rate_recovery``)
+     - 64,405
+     - 7,472
+     - 64
+     - 25,756
+   * - ``u_combiner`` (``sx_harq_combiner``)
+     - 184,787
+     - 27,921
+     - 36
+     - 34,496
+   * - ``u_store`` (``sx_llr_store``)
+     - 90,780
+     - 7,685
+     - 252
+     - 79,890
+   * - ``u_seq`` (``sx_layer_seq``)
+     - 58,698
+     - 5,741
+     - 0
+     - 7,130
+   * - ``u_shift`` (``sx_shift_network``)
+     - 365,990
+     - 21,189
+     - 0
+     - 41,410
+   * - ``u_array`` (``sx_np_array``)
+     - 809,162
+     - 57,565
+     - 162
+     - 213,733
+   * - ``u_output`` (``sx_crc_output``)
+     - 60,739
+     - 8,826
+     - 4
+     - 9,415
+   * - ``u_online`` (``sx_online_test``)
+     - 8,378
+     - 997
+     - 0
+     - 1,074
+   * - ``sx_ldpc_inline`` (full core)
+     - 1,781,897
+     - 162,223
+     - 527
+     - 435,693
+
+Yosys took 51 minutes at a peak of 1.7 GB, and OpenSTA 11 minutes at a peak
+of 6.5 GB. Every unit meets timing in the stitched netlist except three, each
+held back by one gate that drives a net into hundreds of instances:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Worst slack (ps)
+     - Failing endpoints
+     - Net
+   * - ``u_array``
+     - -10,888.9
+     - 42,513
+     - the lane offset (``a_offset``), fanout 2,425 into 400 lanes
+   * - ``u_store``
+     - -7,793.6
+     - 9,819
+     - the bank read address (``read_addr``), fanout 256
+   * - ``u_shift``
+     - -7,128.9
+     - 8,003
+     - the shift amounts (``high_shift``, ``low_shift``), fanout 1,601
+
+The worst path of the full core,
+at -10,888.9 ps, runs from ``p1_valid`` in the sequencer's issue stage
+through one ``AO21x1`` in the array that drives the offset input of all 400
+lanes. Each module is mapped without the load of the ports it drives in
+other modules, so a net that crosses into many instances keeps a single
+small driver until layout buffers it.
+
 The job front end keeps the code-block CRC bitmap of its 32 jobs (32 × 160
 bits) behind the RAM wrapper, and passes the memory check. An earlier run,
 with the bitmap still in flops, gave 101,039 cells and failed that check.
