@@ -424,15 +424,59 @@ lanes. Each module is mapped without the load of the ports it drives in
 other modules, so a net that crosses into many instances keeps a single
 small driver until layout buffers it.
 
+The lookaside units were synthesized in the lookaside top with the core as
+a black box (``make synth UNIT=sx_ldpc_lookaside SYN_BLACKBOX=sx_ldpc_core``,
+Yosys 6 minutes at 0.9 GB). Paths into and out of the core are not timed in
+this run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Cells
+     - Macros
+     - Area (µm²)
+     - Worst slack (ps)
+   * - ``u_ring`` (``sx_front_ring``)
+     - 11,607
+     - 0
+     - 1,531
+     - 1,180.3
+   * - ``u_ring_regs`` (``sx_front_ring_regs``)
+     - 1,494
+     - 0
+     - 205
+     - 1,465.2
+   * - ``u_llr_dma`` (``sx_intake_dma``)
+     - 24,427
+     - 16
+     - 7,694
+     - 936.9
+   * - ``u_res_dma`` (``sx_out_dma``)
+     - 43,073
+     - 9
+     - 8,505
+     - 1,137.6
+   * - ``u_host_arbiter`` (``sx_host_arbiter``)
+     - 2,765
+     - 0
+     - 245
+     - 1,435.2
+   * - ``sx_ldpc_lookaside`` without the core
+     - 83,367
+     - 25
+     - 18,181
+     - 529.8
+
 The job front end keeps the code-block CRC bitmap of its 32 jobs (32 × 160
 bits) behind the RAM wrapper, and passes the memory check. An earlier run,
 with the bitmap still in flops, gave 101,039 cells and failed that check.
 Its worst path runs from the input ``cfg_failed_groups[0]`` to the output
 ``apb_prdata[0]``.
 
-The full core and the node-processor array did not finish on the shared
-machine of this run, so the full-size design has not been synthesized or
-timed:
+Flattened, the full core and the node-processor array did not finish on the
+shared machine, which is why the full core is synthesized hierarchically
+(see above):
 
 .. list-table::
    :header-rows: 1
