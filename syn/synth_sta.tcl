@@ -42,7 +42,7 @@ if {[info exists ::env(SX_HIER)] && $::env(SX_HIER) eq "1"} {
     set name [get_full_name $pin]
     set unit "(top)"
     foreach prefix $prefixes {
-      if {[string match "$prefix/*" $name]} {
+      if {[string first "$prefix/" $name] == 0} {
         set unit $prefix
         break
       }
