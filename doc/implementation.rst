@@ -424,6 +424,14 @@ lanes. Each module is mapped without the load of the ports it drives in
 other modules, so a net that crosses into many instances keeps a single
 small driver until layout buffers it.
 
+After the store and sequencer timing changes reached main, both were
+synthesized again on their own, hierarchically and with the port budget of
+``syn/constraint.sdc``. The store (``make synth UNIT=sx_llr_store``) gave
+90,208 cells, 252 macros, 79,920 µm² and a worst slack of 537.3 ps (register
+to register 2,395.9 ps). The sequencer (``make synth UNIT=sx_seq_top``) gave
+58,406 cells and a worst slack of 491.7 ps (register to register 2,130.0 ps).
+The array and the full core were not run again on that main.
+
 The lookaside units were synthesized in the lookaside top with the core as
 a black box (``make synth UNIT=sx_ldpc_lookaside SYN_BLACKBOX=sx_ldpc_core``,
 Yosys 6 minutes at 0.9 GB). Paths into and out of the core are not timed in
