@@ -26,6 +26,10 @@ TABLES_SLANG_FLAGS := -Weverything -Wno-unused-but-set-net -Wno-unused-net -Wno-
 	-Wno-unused-port -Wno-unused-def -Wno-unused-import -Wno-implicit-port-type-mismatch \
 	-Wno-unused-package-parameter -Wno-unused-package-typedef
 
+# Seed and wall-clock budget (minutes) of the layer-order search
+SCHEDULE_SEED   ?= 38212
+SCHEDULE_BUDGET ?= 90
+
 TABLES_SIM_FLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
 	-Wno-fatal -j 0 --build-jobs 0
 
@@ -36,7 +40,8 @@ tables:
 	@mkdir -p $(TABLES_BUILD)/gen
 	@echo "tables: regenerating the tables from py3gpp"
 	@$(PYTHON) scripts/gen_tables.py --gen $(TABLES_BUILD)/gen \
-		--report $(TABLES_BUILD)/gen/schedule_report.txt
+		--report $(TABLES_BUILD)/gen/schedule_report.txt \
+		--seed $(SCHEDULE_SEED) --budget $(SCHEDULE_BUDGET)
 	@status=0; \
 	for name in $(TABLES_GENERATED); do \
 		if cmp -s rtl/gen/$$name $(TABLES_BUILD)/gen/$$name; then \
@@ -72,8 +77,10 @@ test-rom:
 # Search the layer orders, print the report and compare with the committed copies
 schedule:
 	@mkdir -p $(TABLES_BUILD)/schedule
+	@echo "schedule: searching with seed $(SCHEDULE_SEED) and a budget of $(SCHEDULE_BUDGET) minutes"
 	@$(PYTHON) scripts/schedule.py --gen $(TABLES_BUILD)/schedule \
-		--report $(TABLES_BUILD)/schedule/schedule_report.txt
+		--report $(TABLES_BUILD)/schedule/schedule_report.txt \
+		--seed $(SCHEDULE_SEED) --budget $(SCHEDULE_BUDGET)
 	@status=0; \
 	for name in $(TABLES_LAYER_FILES); do \
 		if cmp -s rtl/gen/$$name $(TABLES_BUILD)/schedule/$$name; then \

@@ -225,6 +225,7 @@ def crc_package():
 
 # Edge-offset tables by width: a layer's offsets go to the narrowest table that holds its degree
 OFFSET_WIDTHS = (5, 4, 3, 2)
+ORDER_CLASSES = 2
 
 
 def offset_width(degree):
@@ -243,15 +244,21 @@ def layer_order_package(schedules, widths=None):
     rows_max = widths["ROWS_MAX"]
     graphs = {bg: load_graph(bg) for bg in GRAPHS}
 
-    # Collect the distinct orders of every row
-    order_base = [[0] * (rows_max + 1) for _ in GRAPHS]
+    # Collect the distinct orders of every row, gapless before gapped
+    order_base = [[[0] * ORDER_CLASSES for _ in range(rows_max + 1)] for _ in GRAPHS]
     layer_row, layer_key = [], []
     distinct = {}
+    gapped = schedules.get("gapped", {})
     for g, bg in enumerate(GRAPHS):
         columns = graphs[bg]["column"]
         starts = graphs[bg]["row_start"]
-        for count, entry in sorted(schedules[bg].items()):
-            order_base[g][count] = len(layer_row)
+        orders = [(count, 0, entry) for count, entry in sorted(schedules[bg].items())]
+        orders += [(count, 1, entry) for count, entry in sorted(gapped.get(bg, {}).items())]
+        for count, gap, entry in orders:
+            base = len(layer_row)
+            order_base[g][count][gap] = base
+            if not gap:
+                order_base[g][count][1] = base
             require(sorted(entry["order"]) == list(range(count)), f"BG{bg} order {count}")
             for row, reads, writes in zip(entry["order"], entry["read"], entry["write"]):
                 own = columns[starts[row] : starts[row + 1]]
@@ -292,7 +299,7 @@ def layer_order_package(schedules, widths=None):
     padded = {w: (r + [0] * max(0, 2 - len(r)), wr + [0] * max(0, 2 - len(wr)))
               for w, (r, wr) in tables.items()}
     bits = [
-        ("order bases", 2 * (rows_max + 1) * layer_width),
+        ("order bases", len(GRAPHS) * (rows_max + 1) * ORDER_CLASSES * layer_width),
         ("layer rows", len(layer_row) * widths["ROW_W"]),
         ("layer edge bases", len(layer_row) * edge_width),
     ] + [(f"{w}-bit read and write offsets", 2 * len(tables[w][0]) * w) for w in OFFSET_WIDTHS]
@@ -313,8 +320,10 @@ def layer_order_package(schedules, widths=None):
         text += f"  localparam int OFFSET{width}_START = {table_start[width]};\n"
         text += f"  localparam int OFFSET{width}_ENTRIES = {size};\n"
         text += f"  localparam int OFFSET{width}_ADDR_W = {(size - 1).bit_length()};\n"
-    text += "\n  // First layer entry of each order, by graph and active-row count\n"
-    text += param("logic [LAYER_ADDR_W-1:0]", "ORDER_BASE", "[GRAPHS][sx_pkg::ROWS_MAX+1]", order_base)
+    text += f"  localparam int ORDER_CLASSES = {ORDER_CLASSES};\n"
+    text += "\n  // First layer entry of each order, by graph, active-row count and gap\n"
+    text += param("logic [LAYER_ADDR_W-1:0]", "ORDER_BASE", "[GRAPHS][sx_pkg::ROWS_MAX+1][ORDER_CLASSES]",
+                  order_base)
     text += "\n  // Row of each layer and the address of its read and write offsets\n"
     text += param("logic [sx_pkg::ROW_W-1:0]", "LAYER_ROW", "[LAYER_ENTRIES]", layer_row)
     text += "\n"
@@ -334,6 +343,8 @@ def main():
     parser = argparse.ArgumentParser(description="Generate the constant table packages.")
     parser.add_argument("--gen", type=Path, default=ROOT / "rtl" / "gen")
     parser.add_argument("--report", type=Path, default=ROOT / "doc" / "schedule_report.txt")
+    parser.add_argument("--seed", type=int, help="seed of the layer-order search")
+    parser.add_argument("--budget", type=float, help="wall-clock budget of the search in minutes")
     args = parser.parse_args()
 
     require(version("py3gpp") == PY3GPP_VERSION, f"py3gpp {version('py3gpp')} found, {PY3GPP_VERSION} needed")
@@ -353,8 +364,10 @@ def main():
     import schedule
 
     points = schedule.grid_sets()
-    schedules, attempts = schedule.build_schedules(points)
-    schedule.write_outputs(schedules, attempts, points, args.gen, args.report)
+    seed = schedule.SEED if args.seed is None else args.seed
+    budget = schedule.BUDGET_MINUTES if args.budget is None else args.budget
+    schedules, attempts, record = schedule.build_schedules(points, seed, budget)
+    schedule.write_outputs(schedules, attempts, points, args.gen, args.report, record=record)
     return 0
 
 

@@ -15,6 +15,7 @@ from fractions import Fraction
 from pathlib import Path
 
 import numpy as np
+from scipy.optimize import linear_sum_assignment
 from py3gpp.nrDLSCHInfo import getBGNInfo, getCBSInfo
 from py3gpp.nrLDPCEncode import _load_basegraph
 from py3gpp.nrRateMatchLDPC import nrRateMatchLDPC
@@ -39,14 +40,18 @@ GRAPHS = (1, 2)
 COLUMNS = {1: 68, 2: 52}
 SYSTEMATIC = {1: 22, 2: 10}
 SEED = 38212
+BUDGET_MINUTES = 90
+GAPPED_SEED_STEP = 10000
+JOBS_MAX = 3
 
 # Steady state is measured over the iterations after the first
 ITERATIONS = 5
 SEARCH_ITERATIONS = 3
-SEARCH_ROUNDS = int(os.environ.get('SCHEDULE_SEARCH_ROUNDS', '1'))
+SEARCH_ROUNDS = 1
 FINAL_ROUNDS = 6
-MOVES_PER_ROW = int(os.environ.get("SCHEDULE_MOVES", "200"))
+MOVES_PER_ROW = 200
 RETRY_MOVES_PER_ROW = 300
+PROGRESS_MOVES = 5000
 ANNEAL_START = 2.0
 ANNEAL_END = 0.02
 
@@ -289,6 +294,45 @@ def target(rows, active):
     return Fraction(11, 10) * sum(len(rows[r]) for r in active) + 16
 
 
+# Lower bound over every order
+
+
+def lower_bound(rows, active, order_length):
+    """Fewest cycles per iteration that any layer order can reach on one set.
+
+    Four limits of the pipeline each bound the period on their own, and the
+    largest is returned with its name. The write port carries E writes and
+    idles DECISION_HOLD - 1 cycles an iteration. A layer's first read waits
+    for the writes of the layer three back, so three periods hold the read,
+    pipeline and write time of every layer. The walker takes one order entry
+    a cycle and one more cycle an iteration. Between adjacent layers sharing
+    m columns, the next layer's last shared read comes READ_TO_WRITE cycles
+    after the previous layer's last read at best, and the cheapest cycle
+    through every layer bounds the period (an assignment relaxation).
+    """
+    degree = {r: len(rows[r]) for r in active}
+    edges = sum(degree.values())
+    count = len(active)
+    limits = {
+        "write port": edges + DECISION_HOLD - 1,
+        "three back": math.ceil((2 * edges + (READ_TO_WRITE - 1) * count) / LAYERS_IN_FLIGHT),
+        "walker": order_length + 1,
+    }
+    layers = list(active)
+    cost = np.full((count, count), 10**6)
+    for a, i in enumerate(layers):
+        for b, j in enumerate(layers):
+            shared = len(set(rows[i]) & set(rows[j]))
+            if a != b:
+                stall = READ_TO_WRITE - 1 + shared - degree[j] if shared else 0
+                cost[a, b] = degree[i] + max(0, stall)
+    if count > 1:
+        pick_rows, pick_columns = linear_sum_assignment(cost)
+        limits["adjacent layers"] = int(cost[pick_rows, pick_columns].sum())
+    name = max(limits, key=limits.get)
+    return limits[name], name
+
+
 # Order search
 
 
@@ -327,7 +371,8 @@ def write_orders(rows, order, reads, following):
     writes = {}
     for index, row in enumerate(order):
         steps = following[index]
-        keys = {c: (steps[c][0], position[steps[c][1]][c], c) for c in rows[row]}
+        keys = {c: (steps[c][0], position[steps[c][1]][c], c) if c in steps else (math.inf, 0, c)
+                for c in rows[row]}
         writes[row] = sorted(rows[row], key=keys.__getitem__)
     return writes
 
@@ -363,7 +408,7 @@ def derive_orders(rows, order, sets, rounds, iterations, front=True):
 
     # Start with the columns of the nearest earlier writer read last
     reads = {
-        row: sorted(rows[row], key=lambda c, b=preceding[i]: (-b[c], c))
+        row: sorted(rows[row], key=lambda c, b=preceding[i]: (-b.get(c, 0), c))
         for i, row in enumerate(order)
     }
     best = None
@@ -413,8 +458,12 @@ def initial_order(rows, count):
     return order
 
 
-def search(rows, count, sets, seed, moves, start=None):
-    """Annealed local search on the layer order, ends held to the degree rule."""
+def search(rows, count, sets, seed, moves, start=None, deadline=math.inf, name=""):
+    """Annealed local search on the layer order, ends held to the degree rule.
+
+    The search stops after the given number of moves, or at the deadline
+    (a time.time() value), and returns whether the deadline cut it short.
+    """
     degree = [len(rows[r]) for r in range(count)]
     longest = max(degree)
     shortest = min(degree)
@@ -430,9 +479,16 @@ def search(rows, count, sets, seed, moves, start=None):
     current = best = cost(order)
     best_order = list(order)
     floor = cost_of(rows, sets, [sum(len(rows[r]) for r in s) for s in sets])
+    cut = False
     for move in range(moves):
         if best <= floor:
             break
+        if time.time() > deadline:
+            cut = True
+            log(f"{name}: budget reached after {move} of {moves} moves")
+            break
+        if move and move % PROGRESS_MOVES == 0:
+            log(f"{name}: {move} of {moves} moves, best cost {best:.1f}")
         trial = list(order)
         i, j = sorted(generator.sample(range(count), 2))
         if generator.random() < 0.5:
@@ -448,32 +504,48 @@ def search(rows, count, sets, seed, moves, start=None):
             if value < best:
                 best_order, best = list(trial), value
     _, reads, writes, periods = derive_orders(rows, best_order, sets, FINAL_ROUNDS, ITERATIONS)
-    return best_order, reads, writes, periods
+    return best_order, reads, writes, periods, cut
 
 
 def schedule_point(task):
     """Search order_n for one graph and row count against every set that walks it."""
-    bg, count, gapped, attempt, start = task
+    bg, count, kind, gapped, attempt, start, base_seed, deadline = task
     rows = load_rows(bg)
-    sets = [tuple(range(count))] + list(gapped)
-    began = time.time()
-    seed = SEED + 100 * bg + count
-    if attempt == 1:
-        # Search the gapless set alone first, then every set from that order
-        order, reads, writes, periods = search(rows, count, sets[:1], seed, MOVES_PER_ROW * count)
-        if gapped:
-            order, reads, writes, periods = search(rows, count, sets, seed + 1,
-                                                   MOVES_PER_ROW * count, order)
+    if kind == "gapped":
+        sets = list(gapped)
+    elif kind == "gapless":
+        sets, gapped = [tuple(range(count))], []
     else:
-        order, reads, writes, periods = search(rows, count, sets, seed + 2,
-                                               RETRY_MOVES_PER_ROW * count, start)
+        sets = [tuple(range(count))] + list(gapped)
+    began = time.time()
+    seed = base_seed + 100 * bg + count + (GAPPED_SEED_STEP if kind == "gapped" else 0)
+    name = f"{order_name(bg, count, kind)} attempt {attempt}"
+    if kind == "gapped" and attempt == 1:
+        order, reads, writes, periods, cut = search(rows, count, sets, seed,
+                                                    MOVES_PER_ROW * count, None, deadline, name)
+    elif attempt == 1:
+        # Search the gapless set alone first, then every set from that order
+        order, reads, writes, periods, cut = search(rows, count, sets[:1], seed,
+                                                    MOVES_PER_ROW * count, None, deadline, name)
+        if gapped and not cut:
+            order, reads, writes, periods, cut = search(rows, count, sets, seed + 1,
+                                                        MOVES_PER_ROW * count, order, deadline, name)
+        elif gapped:
+            _, reads, writes, periods = derive_orders(rows, order, sets, FINAL_ROUNDS, ITERATIONS)
+    else:
+        order, reads, writes, periods, cut = search(rows, count, sets, seed + 2,
+                                                    RETRY_MOVES_PER_ROW * count, start, deadline, name)
     entry = {
         "order": order,
         "read": [reads[r] for r in order],
         "write": [writes[r] for r in order],
     }
     excess = [float(Fraction(p) - target(rows, s)) for p, s in zip(periods, sets)]
-    return bg, count, attempt, entry, max(excess), round(time.time() - began)
+    return bg, count, kind, entry, max(excess), round(time.time() - began), cut
+
+
+def order_name(bg, count, kind):
+    return f"BG{bg} n = {count}" + (" gapped" if kind == "gapped" else "")
 
 
 def rtl_value(path, pattern):
@@ -505,35 +577,105 @@ def check_contract():
             f"{k} = {v[0]} where the model assumes {v[1]}" for k, v in wrong.items()))
 
 
-def build_schedules(points):
-    """Layer, read and write orders for every graph and row count, in two attempts."""
+def gapped_excess(rows, entry, sets):
+    """Worst excess over the target of the gapped sets walking one order."""
+    reads = dict(zip(entry["order"], entry["read"]))
+    writes = dict(zip(entry["order"], entry["write"]))
+    return max(float(measure(walk_of(entry["order"], reads, writes, set(s)))[0] - target(rows, s))
+               for s in sets)
+
+
+def build_schedules(points, seed=SEED, budget=BUDGET_MINUTES, jobs=JOBS_MAX, classes=True):
+    """Layer, read and write orders for every graph and row count.
+
+    With classes, order_n is first searched for the gapless set alone. Where
+    a gapped set of the grid then misses, walking order_n with its inactive
+    rows skipped, a gapped order_n is searched for the gapped sets of that
+    row count, and it is kept only if it does better on them. The sequencer
+    walks the gapped order when the active rows have a gap. Without classes,
+    one order_n is searched for the gapless and the gapped sets together.
+    An order that misses is searched a second time from the first result.
+
+    Every move count is fixed and every task draws from its own generator
+    seeded from seed, so a run that stays inside the wall-clock budget
+    (minutes) gives the same orders on any machine. A task that reaches the
+    budget keeps its best order so far and is listed in the search record.
+    """
     check_contract()
+    budget = min(budget, BUDGET_MINUTES)
+    jobs = max(1, min(jobs, JOBS_MAX))
+    began = time.time()
+    deadline = began + 60 * budget
     gapped = sets_by_order(points)
-    tasks = [(bg, n, gapped[bg].get(n, []), 1, None)
-             for bg in GRAPHS for n in range(ROWS_MIN, len(load_rows(bg)) + 1)]
-    tasks.sort(key=lambda t: -(t[1] * (1 + len(t[2]))))
+    rows_of = {bg: load_rows(bg) for bg in GRAPHS}
     schedules = {bg: {} for bg in GRAPHS}
-    attempts = {bg: {} for bg in GRAPHS}
-    workers = int(os.environ.get("SCHEDULE_JOBS", "4"))
-    log(f"searching {len(tasks)} layer orders against "
-        f"{sum(len(t[2]) for t in tasks)} gapped sets, {workers} processes")
-    with multiprocessing.Pool(workers) as pool:
-        retry = []
-        for done, (bg, n, attempt, entry, worst, seconds) in enumerate(
+    schedules["gapped"] = {bg: {} for bg in GRAPHS}
+    attempts = {}
+    skipped = {}
+    cut = []
+
+    def task(bg, n, kind, attempt, start=None):
+        return (bg, n, kind, gapped[bg].get(n, []), attempt, start, seed, deadline)
+
+    def run(pool, tasks, phase):
+        tasks.sort(key=lambda t: -(t[1] * (1 + len(t[3]))))
+        log(f"{phase}: {len(tasks)} orders")
+        results = []
+        for done, (bg, n, kind, entry, worst, seconds, stopped) in enumerate(
                 pool.imap_unordered(schedule_point, tasks), 1):
-            schedules[bg][n] = entry
-            attempts[bg][n] = [worst]
+            key = (bg, n, kind)
+            attempt = len(attempts.get(key, [])) + 1
+            attempts.setdefault(key, []).append(worst)
+            if stopped:
+                cut.append(f"{order_name(bg, n, kind)} attempt {attempt}")
+            log(f"{order_name(bg, n, kind)} attempt {attempt}: worst excess {worst:.1f} after "
+                f"{seconds} s ({done} of {len(tasks)}, {round(time.time() - began)} s in all)")
+            results.append((key, entry, worst))
+        return results
+
+    def keep(key, entry, worst):
+        bg, n, kind = key
+        orders = schedules["gapped"][bg] if kind == "gapped" else schedules[bg]
+        if n not in orders or worst < attempts[key][0]:
+            orders[n] = entry
+
+    log(f"searching against {sum(len(g) for bg in GRAPHS for g in gapped[bg].values())} gapped sets, "
+        f"{jobs} processes, seed {seed}, budget {budget} minutes")
+    with multiprocessing.Pool(jobs) as pool:
+        first = [task(bg, n, "gapless" if classes else "all", 1)
+                 for bg in GRAPHS for n in range(ROWS_MIN, len(rows_of[bg]) + 1)]
+        second = []
+        for key, entry, worst in run(pool, first, "first attempt"):
+            keep(key, entry, worst)
             if worst > 0:
-                retry.append((bg, n, gapped[bg].get(n, []), 2, entry["order"]))
-            log(f"BG{bg} n = {n}: worst excess {worst:.1f} after {seconds} s ({done} of {len(tasks)})")
-        if retry:
-            log(f"second attempt on {len(retry)} orders that miss")
-        for bg, n, attempt, entry, worst, seconds in pool.imap_unordered(schedule_point, retry):
-            attempts[bg][n].append(worst)
-            if worst < attempts[bg][n][0]:
-                schedules[bg][n] = entry
-            log(f"BG{bg} n = {n}: second attempt worst excess {worst:.1f} after {seconds} s")
-    return schedules, attempts
+                second.append(task(*key, 2, entry["order"]))
+
+        # Search a gapped order where the gapless order misses a gapped set
+        if classes:
+            for bg in GRAPHS:
+                for n, sets in sorted(gapped[bg].items()):
+                    skipped[(bg, n)] = gapped_excess(rows_of[bg], schedules[bg][n], sets)
+                    if skipped[(bg, n)] > 0:
+                        second.append(task(bg, n, "gapped", 1))
+        third = []
+        for key, entry, worst in run(pool, second, "gapped orders and second attempts"):
+            keep(key, entry, worst)
+            if key[2] == "gapped" and len(attempts[key]) == 1 and worst > 0:
+                third.append(task(*key, 2, entry["order"]))
+        for key, entry, worst in run(pool, third, "second attempts of gapped orders"):
+            keep(key, entry, worst)
+
+    # Keep a gapped order only where it beats the gapless order on its sets
+    for bg in GRAPHS:
+        for n in list(schedules["gapped"][bg]):
+            worst = gapped_excess(rows_of[bg], schedules["gapped"][bg][n], gapped[bg][n])
+            if worst >= skipped[(bg, n)]:
+                log(f"BG{bg} n = {n}: gapped order dropped, {worst:.1f} against {skipped[(bg, n)]:.1f}")
+                del schedules["gapped"][bg][n]
+    log(f"search took {round(time.time() - began)} s")
+    record = dict(seed=seed, budget=budget, jobs=jobs, cut=sorted(cut), classes=classes,
+                  skipped=skipped)
+    return schedules, attempts, record
 
 
 # Report
@@ -554,9 +696,21 @@ def span_text(active):
     return ",".join(f"{a}" if a == b else f"{a}-{b}" for a, b in spans(active))
 
 
+def has_gap(active):
+    return len(active) != active[-1] + 1
+
+
+def order_of(schedules, bg, active):
+    """The order that one active set walks: the gapped order of n where there is one."""
+    count = active[-1] + 1
+    if has_gap(active) and count in schedules.get("gapped", {}).get(bg, {}):
+        return schedules["gapped"][bg][count]
+    return schedules[bg][count]
+
+
 def set_result(schedules, rows, bg, active):
     """Edges, cycles, target and decision gap of one active set."""
-    entry = schedules[bg][active[-1] + 1]
+    entry = order_of(schedules, bg, active)
     reads = dict(zip(entry["order"], entry["read"]))
     writes = dict(zip(entry["order"], entry["write"]))
     period, gap = measure(walk_of(entry["order"], reads, writes, set(active)))
@@ -575,9 +729,9 @@ def verdict(period, goal):
 
 def two_run_chunk(task):
     """Every set of rows 0 to a and b to c for one graph and one c."""
-    bg, last, entry = task
+    bg, last, entry, gapped_entry = task
     rows = load_rows(bg)
-    schedules = {bg: {last + 1: entry}}
+    schedules = {bg: {last + 1: entry}, "gapped": {bg: {last + 1: gapped_entry} if gapped_entry else {}}}
     count = misses = 0
     worst = (Fraction(-10**6), ())
     for a in range(ROWS_MIN - 1, last - 1):
@@ -607,6 +761,16 @@ through the one write port. The first write of an iteration is held until
 the array has reported the previous iteration's last layer ({DONE_LATENCY} cycles
 after its last write), so it comes at least {DECISION_HOLD} cycles after that write.
 
+Bound is the fewest cycles per iteration that any layer order can reach on a
+set with this pipeline. It is the largest of four limits. The write port
+carries E writes and idles {DECISION_HOLD - 1} cycles an iteration for the decision hold.
+A layer's first read waits for the writes of the layer {LAYERS_IN_FLIGHT} back, so {LAYERS_IN_FLIGHT} periods
+hold 2 * E + {READ_TO_WRITE - 1} * layers cycles. The walker takes one order entry a cycle and one
+more cycle an iteration. Two adjacent layers sharing m columns are at least
+d + max(0, {READ_TO_WRITE - 1} + m - d') cycles apart (d and d' their degrees, shared
+columns written first and read last), and the cheapest cycle through every
+layer by that distance, relaxed to an assignment, is the fourth limit.
+
 Cycles per iteration are the largest distance between the first reads of
 consecutive iterations over iterations 2 to {ITERATIONS - 1}, which is the steady
 state. E counts the non-null circulants of the active rows and the target is
@@ -631,7 +795,7 @@ inactive rows, and each remaining layer keeps its read and write orders.
 """
 
 
-def make_report(schedules, attempts, points, rom_bits, two_runs=True):
+def make_report(schedules, attempts, points, rom_bits, two_runs=True, record=None):
     heading = f"{'':<16} BG  layers    E stalls cycles  target  gap  result"
     lines = [
         "Layer schedule report",
@@ -658,18 +822,20 @@ def make_report(schedules, attempts, points, rom_bits, two_runs=True):
     # Every point and set of the grid
     lines += ["", "Active-row sets of the grid", "", GRID_TEXT]
     lines.append(f"{'BG':<3} {'Zc':>3} {'A':>5} {'rate':>5} {'LBRM':>4} {'rv':>2} {'kind':<5} "
-                 f"{'E':>4} {'cycles':>6} {'target':>7}  result  rows")
-    results = {}
+                 f"{'E':>4} {'cycles':>6} {'target':>7} {'bound':>5}  result  rows")
+    results, bounds = {}, {}
     for point in points:
         key = (point["bg"], point["active"])
         if key not in results:
             results[key] = set_result(schedules, rows_of[point["bg"]], *key)
+            bounds[key] = lower_bound(rows_of[point["bg"]], key[1],
+                                      len(order_of(schedules, *key)["order"]))
         edges, period, goal, _ = results[key]
         lines.append(
             f"BG{point['bg']} {point['zc']:>3} {point['a']:>5} {str(point['rate']):>5} "
             f"{'on' if point['limited'] else 'off':>4} {point['rv']:>2} {point['kind']:<5} "
-            f"{edges:>4} {period:>6} {float(goal):>7.1f}  {verdict(period, goal):<6}  "
-            f"{span_text(point['active'])}")
+            f"{edges:>4} {period:>6} {float(goal):>7.1f} {bounds[key][0]:>5}  "
+            f"{verdict(period, goal):<6}  {span_text(point['active'])}")
     missing = {k: v for k, v in results.items() if v[1] > v[2]}
     gapped = [k for k in results if len(k[1]) != k[1][-1] + 1]
     lines += [
@@ -685,35 +851,83 @@ def make_report(schedules, attempts, points, rom_bits, two_runs=True):
     if attempts is None:
         lines.append("The orders were read from the committed JSON copy and not searched in this run.")
     else:
-        retried = [(bg, n, a) for bg in GRAPHS for n, a in sorted(attempts[bg].items()) if len(a) > 1]
+        retried = [(order_name(*key), a) for key, a in sorted(attempts.items()) if len(a) > 1]
     if attempts is None:
         pass
     elif retried:
         lines.append("These orders missed on some set after the first search and were searched again")
         lines.append("from the first result. The figure is the worst excess over the target in cycles.")
         lines.append("")
-        lines.append(f"{'order':<10} {'first':>7} {'second':>7}")
-        for bg, n, a in retried:
-            lines.append(f"{'BG' + str(bg) + ' n=' + str(n):<10} {a[0]:>7.1f} {a[1]:>7.1f}")
+        lines.append(f"{'order':<18} {'first':>7} {'second':>7}")
+        for name, a in retried:
+            lines.append(f"{name:<18} {a[0]:>7.1f} {a[1]:>7.1f}")
     else:
         lines.append("Every order met the target on all its sets after the first search.")
     searched = attempts is not None
     lines += ["", "Sets that still miss after two attempts" if searched else "Sets that miss", ""]
     if missing:
+        lines.append("The bound is the fewest cycles any order can reach on the set, and the")
+        lines.append("limit named is the one that sets it.")
+        lines.append("")
         for (bg, active), (edges, period, goal, _) in sorted(missing.items()):
+            bound, limit = bounds[(bg, active)]
             lines.append(f"BG{bg} rows {span_text(active)}: {'best ' if searched else ''}{period} "
-                         f"cycles against {float(goal):.1f} (E = {edges})")
+                         f"cycles against {float(goal):.1f} (E = {edges}), bound {bound} ({limit})")
     else:
         lines.append("None. Every set of the grid meets the target in the model.")
+    above = sorted(k for k, v in bounds.items() if v[0] > results[k][2])
+    lines += ["", "Sets whose bound is above the target", ""]
+    if above:
+        for bg, active in above:
+            lines.append(f"BG{bg} rows {span_text(active)}: bound {bounds[(bg, active)][0]} "
+                         f"({bounds[(bg, active)][1]}) against {float(results[(bg, active)][2]):.1f}")
+    else:
+        lines.append("None. On every set of the grid the bound is below the target, so a miss")
+        lines.append("comes from the layer order and not from the pipeline.")
+
+    # Search settings
+    lines += ["", "Search", ""]
+    if record is None:
+        lines.append("The orders were read from the committed JSON copy, so no search ran.")
+    else:
+        lines.append(f"The search ran with seed {record['seed']}, {MOVES_PER_ROW} moves per row on the")
+        lines.append(f"first attempt and {RETRY_MOVES_PER_ROW} on the second, {record['jobs']} processes and a")
+        lines.append(f"wall-clock budget of {record['budget']:g} minutes. Every move count is fixed, so the")
+        lines.append("same seed gives the same orders on any machine unless the budget cuts a task.")
+        if record["cut"]:
+            lines.append("The budget cut these tasks, so their orders depend on the machine speed:")
+            lines.append(", ".join(record["cut"]) + ".")
+        else:
+            lines.append("No task reached the budget.")
+
+    # Gapped orders
+    if record is not None and record.get("classes"):
+        lines += ["", "Gapped orders", ""]
+        lines.append("These row counts miss on a gapped set when order_n is walked with its inactive")
+        lines.append("rows skipped, so a gapped order was searched for their gapped sets. The figures")
+        lines.append("are the worst excess over the target of those sets in cycles.")
+        lines.append("")
+        lines.append(f"{'order':<10} {'sets':>4} {'skipped':>8} {'gapped':>8}  kept")
+        for (bg, n), worst in sorted(record["skipped"].items()):
+            if worst <= 0:
+                continue
+            sets = sets_by_order(points)[bg][n]
+            entry = schedules["gapped"][bg].get(n)
+            found = min(attempts.get((bg, n, "gapped"), [worst]))
+            if entry:
+                found = gapped_excess(rows_of[bg], entry, sets)
+            lines.append(f"{'BG' + str(bg) + ' n=' + str(n):<10} {len(sets):>4} {worst:>8.1f} "
+                         f"{found:>8.1f}  {'yes' if entry else 'no'}")
 
     # Every two-run set, for information
     if not two_runs:
         lines += ["", "Sets of two runs", "",
                   "The sets of two runs were not evaluated in this run (--no-two-runs)."]
-    tasks = [] if not two_runs else [(bg, last, schedules[bg][last + 1])
-             for bg in GRAPHS for last in range(ROWS_MIN + 1, max(schedules[bg]))]
+    tasks = [] if not two_runs else [
+        (bg, last, schedules[bg][last + 1], schedules.get("gapped", {}).get(bg, {}).get(last + 1))
+        for bg in GRAPHS for last in range(ROWS_MIN + 1, max(schedules[bg]))]
     totals = {bg: [0, 0, (Fraction(-10**6), ())] for bg in GRAPHS}
-    with multiprocessing.Pool(int(os.environ.get("SCHEDULE_JOBS", "4"))) as pool:
+    with multiprocessing.Pool(JOBS_MAX) as pool:
         for bg, count, misses, worst in pool.imap_unordered(two_run_chunk, tasks):
             totals[bg][0] += count
             totals[bg][1] += misses
@@ -753,22 +967,26 @@ def order_json(schedules):
         "{",
         '"generated": "scripts/schedule.py from py3gpp 0.6.0 base graphs, do not edit by hand",',
         '"format": "order lists the rows in issue order, read and write list the columns '
-        'of each of those layers in issue order",',
+        'of each of those layers in issue order; bgN holds order_n of every row count n, and '
+        'bgN_gapped the order_n walked when the active rows below n have a gap, where it differs",',
         f'"read_to_write": {READ_TO_WRITE},',
         f'"layers_in_flight": {LAYERS_IN_FLIGHT},',
     ]
-    for position, bg in enumerate(GRAPHS):
-        lines.append(f'"bg{bg}": {{')
-        counts = sorted(schedules[bg])
+    groups = [(f"bg{bg}", schedules[bg]) for bg in GRAPHS]
+    groups += [(f"bg{bg}_gapped", schedules.get("gapped", {}).get(bg, {})) for bg in GRAPHS]
+    for position, (key, orders) in enumerate(groups):
+        lines.append(f'"{key}": {{')
+        counts = sorted(orders)
         for count in counts:
-            entry = json.dumps(schedules[bg][count], separators=(",", ":"))
+            entry = json.dumps(orders[count], separators=(",", ":"))
             lines.append(f'"{count}": {entry}' + ("," if count != counts[-1] else ""))
-        lines.append("}" + ("," if position < len(GRAPHS) - 1 else ""))
+        lines.append("}" + ("," if position < len(groups) - 1 else ""))
     lines.append("}")
     return "\n".join(lines) + "\n"
 
 
-def write_outputs(schedules, attempts, points, gen_dir, report_path, show=False, two_runs=True):
+def write_outputs(schedules, attempts, points, gen_dir, report_path, show=False, two_runs=True,
+                  record=None):
     """Write the order package, its JSON copy and the report."""
     import gen_tables
 
@@ -780,7 +998,7 @@ def write_outputs(schedules, attempts, points, gen_dir, report_path, show=False,
     ):
         (gen_dir / name).write_text(text)
         log(f"wrote {gen_dir / name}")
-    report = make_report(schedules, attempts, points, rom_bits, two_runs)
+    report = make_report(schedules, attempts, points, rom_bits, two_runs, record)
     report_path.parent.mkdir(parents=True, exist_ok=True)
     report_path.write_text(report)
     log(f"wrote {report_path}")
@@ -791,7 +1009,10 @@ def write_outputs(schedules, attempts, points, gen_dir, report_path, show=False,
 def load_json(path):
     """Orders of a committed JSON copy, for a report without a new search."""
     data = json.loads(Path(path).read_text())
-    return {bg: {int(n): e for n, e in data[f"bg{bg}"].items()} for bg in GRAPHS}
+    schedules = {bg: {int(n): e for n, e in data[f"bg{bg}"].items()} for bg in GRAPHS}
+    schedules["gapped"] = {bg: {int(n): e for n, e in data.get(f"bg{bg}_gapped", {}).items()}
+                           for bg in GRAPHS}
+    return schedules
 
 
 def main():
@@ -802,16 +1023,25 @@ def main():
                         help="report on the orders of this JSON copy instead of searching")
     parser.add_argument("--no-two-runs", action="store_true",
                         help="leave out the evaluation of every set of two runs")
+    parser.add_argument("--seed", type=int, default=SEED, help="seed of the order search")
+    parser.add_argument("--budget", type=float, default=BUDGET_MINUTES,
+                        help=f"wall-clock budget of the search in minutes, at most {BUDGET_MINUTES}")
+    parser.add_argument("--jobs", type=int, default=JOBS_MAX,
+                        help=f"search processes, at most {JOBS_MAX}")
+    parser.add_argument("--one-order", action="store_true",
+                        help="search one order per row count for the gapless and gapped sets together")
     args = parser.parse_args()
     points = grid_sets()
     log(f"{len(points)} point and set pairs on the grid")
     if args.orders:
         check_contract()
         schedules = load_json(args.orders)
-        attempts = None
+        attempts = record = None
     else:
-        schedules, attempts = build_schedules(points)
-    write_outputs(schedules, attempts, points, args.gen, args.report, two_runs=not args.no_two_runs)
+        schedules, attempts, record = build_schedules(points, args.seed, args.budget, args.jobs,
+                                                     not args.one_order)
+    write_outputs(schedules, attempts, points, args.gen, args.report, two_runs=not args.no_two_runs,
+                  record=record)
     return 0
 
 

@@ -6,10 +6,11 @@ module sx_layer_rom
   import sx_layer_order_pkg::EDGE_ADDR_W;
 (
     input  logic                    clk,
-    // Order port: first layer entry for a graph and active-row count
+    // Order port: first layer entry for a graph, active-row count and gap
     input  logic                    order_en,
     input  bg_e                     order_bg,
     input  row_t                    order_rows,
+    input  logic                    order_gap,
     output logic [LAYER_ADDR_W-1:0] order_base,
     // Layer port
     input  logic                    layer_en,
@@ -38,7 +39,7 @@ module sx_layer_rom
   always_comb begin
     order_base_d = '0;
     if (int'(order_rows) <= ROWS_MAX) begin
-      order_base_d = ORDER_BASE[order_bg][order_rows];
+      order_base_d = ORDER_BASE[order_bg][order_rows][order_gap];
     end
   end
 

@@ -9,6 +9,7 @@ module sx_layer_rom_chk
     input logic                    order_en,
     input bg_e                     order_bg,
     input row_t                    order_rows,
+    input logic                    order_gap,
     input logic [LAYER_ADDR_W-1:0] order_base,
     input logic                    layer_en,
     input logic [LAYER_ADDR_W-1:0] layer_addr,
@@ -36,7 +37,7 @@ module sx_layer_rom_chk
 
   // Orders exist from ORDER_ROWS_MIN up to every row of the graph
   assign graph_rows = (order_bg == BG2) ? BG2_ROWS : BG1_ROWS;
-  assign order_known = !$isunknown({order_bg, order_rows});
+  assign order_known = !$isunknown({order_bg, order_rows, order_gap});
   assign order_good = order_known && (int'(order_rows) >= ORDER_ROWS_MIN) &&
       (int'(order_rows) <= graph_rows);
 

@@ -44,6 +44,7 @@ module sx_layer_seq
   logic                                                order_en;
   bg_e                                                 order_bg;
   row_t                                                order_rows;
+  logic                                                order_gap;
   logic             [                LAYER_ADDR_W-1:0] order_base;
   logic                                                layer_en;
   logic             [                LAYER_ADDR_W-1:0] layer_addr;
@@ -294,6 +295,7 @@ module sx_layer_seq
       .order_en         (order_en),
       .order_bg         (order_bg),
       .order_rows       (order_rows),
+      .order_gap        (order_gap),
       .order_base       (order_base),
       .layer_en         (layer_en),
       .layer_addr       (layer_addr),
@@ -334,6 +336,7 @@ module sx_layer_seq
       .order_en       (order_en),
       .order_bg       (order_bg),
       .order_rows     (order_rows),
+      .order_gap      (order_gap),
       .order_base     (order_base),
       .layer_en       (layer_en),
       .layer_addr     (layer_addr),

@@ -17,6 +17,7 @@ module sx_seq_walk
     output logic                          order_en,
     output bg_e                           order_bg,
     output row_t                          order_rows,
+    output logic                          order_gap,
     input  logic       [LAYER_ADDR_W-1:0] order_base,
     output logic                          layer_en,
     output logic       [LAYER_ADDR_W-1:0] layer_addr,
@@ -150,6 +151,9 @@ module sx_seq_walk
   assign order_en   = run && (state == WALK_IDLE);
   assign order_bg   = bg;
   assign order_rows = highest + 1'b1;
+
+  // Flag an inactive row below an active one, which selects the gapped order
+  assign order_gap  = |(~active_rows[ROWS_MAX-2:0] & active_rows[ROWS_MAX-1:1]);
 
   // Form the layer address
   always_ff @(posedge clk) begin

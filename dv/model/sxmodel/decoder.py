@@ -38,7 +38,8 @@ def schedule(bg, active):
     """Rows of one iteration in issue order, inactive rows skipped."""
     active = np.asarray(active, dtype=bool)
     count = int(np.nonzero(active)[0].max()) + 1
-    return [row for row in tables.layer_order(bg, count) if active[row]]
+    gapped = not active[:count].all()
+    return [row for row in tables.layer_order(bg, count, gapped) if active[row]]
 
 
 def initial_posteriors(combined, params):

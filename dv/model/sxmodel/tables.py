@@ -84,11 +84,19 @@ def _order_table():
     return json.loads(path.read_text())
 
 
-def layer_order(bg, count):
-    """Issue order of rows 0 to count - 1 for one iteration."""
+def layer_order(bg, count, gapped=False):
+    """Issue order of rows 0 to count - 1 for one iteration.
+
+    An active-row set with a gap below count walks the gapped order of that
+    count where the table has one, as the sequencer does.
+    """
     if LAYER_ORDER_SOURCE is None:
         return list(range(count))
-    return list(_order_table()[f"bg{bg}"][str(count)]["order"])
+    table = _order_table()
+    entry = table[f"bg{bg}"][str(count)]
+    if gapped:
+        entry = table.get(f"bg{bg}_gapped", {}).get(str(count), entry)
+    return list(entry["order"])
 
 
 def layer_order_name():

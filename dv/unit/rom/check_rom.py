@@ -46,12 +46,12 @@ def read_back(path):
             complete = True
             continue
         kind, values = fields[0], [int(v) for v in fields[1:]]
-        width = {"edge": 5, "row": 5, "order": 3, "layer": 3, "read": 2, "write": 2, "hold": 1}
+        width = {"edge": 5, "row": 5, "order": 4, "layer": 3, "read": 2, "write": 2, "hold": 1}
         if width.get(kind) != len(values):
             raise SystemExit(f"check_rom: cannot parse line {number}: {line}")
-        if kind == "edge":
+        if kind in ("edge", "order"):
             tables[kind][tuple(values[:3])] = tuple(values[3:])
-        elif kind in ("row", "order"):
+        elif kind == "row":
             tables[kind][tuple(values[:2])] = tuple(values[2:])
         elif kind == "hold":
             tables[kind][len(tables[kind])] = values[0]
@@ -84,11 +84,15 @@ def check_graph(tally, tables, select, bg):
     return [[int(c) for c in np.nonzero(mask[r])[0]] for r in range(mask.shape[0])]
 
 
-def check_orders(tally, tables, select, bg, row_columns, schedule):
-    """Each order is valid for the py3gpp graph and matches the JSON copy."""
+def check_orders(tally, tables, select, bg, row_columns, schedule, gap):
+    """Each order is valid for the py3gpp graph and matches the JSON copy.
+
+    The gapped class reads the gapped order of a row count where the JSON
+    copy has one, and the gapless order elsewhere.
+    """
     for count in range(ORDER_ROWS_MIN, len(row_columns) + 1):
-        group = f"BG{bg} layer orders"
-        base = tables["order"].get((select, count))
+        group = f"BG{bg} {'gapped' if gap else 'gapless'} layer orders"
+        base = tables["order"].get((select, gap, count))
         if base is None:
             tally.check(group, False, f"order {count} was not read back")
             continue
@@ -120,7 +124,9 @@ def check_orders(tally, tables, select, bg, row_columns, schedule):
             for row, read, write in zip(order, reads, writes):
                 if sorted(read) != row_columns[row] or sorted(write) != row_columns[row]:
                     problems.append(f"row {row} orders are not permutations of its columns")
-            expect = schedule[str(count)]
+            expect = schedule[f"bg{bg}"][str(count)]
+            if gap:
+                expect = schedule.get(f"bg{bg}_gapped", {}).get(str(count), expect)
             if (order, reads, writes) != (expect["order"], expect["read"], expect["write"]):
                 problems.append("differs from the JSON copy")
         tally.check(group, not problems, f"rows {count}: " + "; ".join(problems))
@@ -150,7 +156,8 @@ def main():
     for select, bg in GRAPHS.items():
         print(f"check_rom: comparing BG{bg} with py3gpp", flush=True)
         row_columns = check_graph(tally, tables, select, bg)
-        check_orders(tally, tables, select, bg, row_columns, schedules[f"bg{bg}"])
+        for gap in (0, 1):
+            check_orders(tally, tables, select, bg, row_columns, schedules, gap)
 
     holds = tables["hold"]
     tally.check("output hold", bool(holds) and all(holds.values()), "an output changed with its enable low")

@@ -27,6 +27,7 @@ module sx_rom_tb;
   logic                     order_en = 1'b0;
   bg_e                      order_bg = BG1;
   row_t                     order_rows = '0;
+  logic                     order_gap = 1'b0;
   logic  [LAYER_ADDR_W-1:0] order_base;
   logic                     layer_en = 1'b0;
   logic  [LAYER_ADDR_W-1:0] layer_addr = '0;
@@ -65,6 +66,7 @@ module sx_rom_tb;
       .order_en         (order_en),
       .order_bg         (order_bg),
       .order_rows       (order_rows),
+      .order_gap        (order_gap),
       .order_base       (order_base),
       .layer_en         (layer_en),
       .layer_addr       (layer_addr),
@@ -106,16 +108,17 @@ module sx_rom_tb;
     end
   endtask
 
-  // Read the first layer entry of every order of one graph
-  task automatic read_orders(input bg_e bg);
+  // Read the first layer entry of every order of one graph and gap class
+  task automatic read_orders(input bg_e bg, input logic gap);
     for (int rows = ORDER_ROWS_MIN; rows <= ROW_COUNT[bg] + 1; rows++) begin
       @(negedge clk);
       if (rows > ORDER_ROWS_MIN) begin
-        $fdisplay(out, "order %0d %0d %0d", bg, rows - 1, order_base);
+        $fdisplay(out, "order %0d %0d %0d %0d", bg, gap, rows - 1, order_base);
       end
       order_en   = (rows <= ROW_COUNT[bg]);
       order_bg   = bg;
       order_rows = row_t'(rows);
+      order_gap  = gap;
     end
   endtask
 
@@ -187,6 +190,7 @@ module sx_rom_tb;
     edge_index = edge_t'(3);
     row_index = row_t'(2);
     order_rows = row_t'(7);
+    order_gap = 1'b1;
     layer_addr = LAYER_ADDR_W'(5);
     read_order_addr = EDGE_ADDR_W'(9);
     write_order_addr = EDGE_ADDR_W'(11);
@@ -235,8 +239,10 @@ module sx_rom_tb;
     read_rows(BG1);
     read_rows(BG2);
     $display("rom: reading layer orders");
-    read_orders(BG1);
-    read_orders(BG2);
+    read_orders(BG1, 1'b0);
+    read_orders(BG2, 1'b0);
+    read_orders(BG1, 1'b1);
+    read_orders(BG2, 1'b1);
     read_layers();
     read_edge_orders();
     check_hold();

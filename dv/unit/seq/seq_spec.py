@@ -78,9 +78,14 @@ def orders():
 
 
 def layer_order(bg, active):
-    """Rows of one iteration: order_n for n = highest active row + 1, inactive rows skipped."""
+    """Rows of one iteration: order_n for n = highest active row + 1, inactive rows skipped.
+
+    A set with a gap walks the gapped order_n where the table has one.
+    """
     count = max(active) + 1
     entry = orders()[f"bg{bg}"][str(count)]
+    if len(set(active)) != count:
+        entry = orders().get(f"bg{bg}_gapped", {}).get(str(count), entry)
     result = []
     for row, reads, writes in zip(entry["order"], entry["read"], entry["write"]):
         if row in active:
