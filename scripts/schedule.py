@@ -790,8 +790,9 @@ covers the positions from k0 onwards until its E-th LLR, fillers included and
 wrapping at Ncb, and row m >= 4 is active when its degree-one parity column
 holds a covered position. Each rv is listed alone (arc) and as the union of the
 arcs of a soft buffer combined in the order {', '.join(str(r) for r in RV_SEQUENCE)} up to that rv (union).
-A set with gaps walks order_n for n = highest active row + 1 and skips the
-inactive rows, and each remaining layer keeps its read and write orders.
+A set with gaps walks order_n for n = highest active row + 1, or the gapped
+order_n where the table has one, and skips the inactive rows. Each remaining
+layer keeps its read and write orders.
 """
 
 
