@@ -12,6 +12,8 @@ module sx_mac_model #(
 );
   import sx_tb_pkg::*;
 
+  localparam int STATE_QUEUED = 1;
+
   typedef logic [LLR_BUS_W-1:0] llr_beat_t;
   typedef logic [RES_W-1:0] res_beat_t;
 
@@ -113,14 +115,54 @@ module sx_mac_model #(
   bit saw_reject;
   int last_commit;
   bit seen_epochs[int];
+  int results;
+
+  // Abort race and epoch script options
+  int race_pushes;
+  int race_gap;
+  int race_pushed;
+  int push_limit;
+  bit close_after[int];
+  int wait_inst;
+  int wait_commits;
+  int same_first;
+  int same_second;
+  int sweep_now_push;
+  int acks;
+  int ack_push;
+  int abort_newest;
+  longint unsigned race_rng;
+  bit sweep_request;
 
   // Host faults for the negative runs: a wrong tag or inverted LLRs on job 0
   string break_name;
 
   initial begin
+    string close_text;
     serial = 0;
     if (!$value$plusargs("break=%s", break_name)) break_name = "";
     sweep_kick = plusarg_int("sweep_kick", 0);
+
+    // Read the abort race and epoch script options
+    race_pushes = plusarg_int("abort_race", 0);
+    race_gap = plusarg_int("race_gap", 0);
+    push_limit = plusarg_int("push_limit", 0);
+    wait_inst = plusarg_int("wait_push", -1);
+    wait_commits = plusarg_int("wait_commits", 1);
+    same_first = plusarg_int("same_epoch_first", -1);
+    same_second = plusarg_int("same_epoch_second", -1);
+    sweep_now_push = plusarg_int("sweep_now_push", -1);
+    race_rng = rng_seed(plusarg_int("seed", 1), SALT + 5);
+    if ($value$plusargs("close_after=%s", close_text)) begin
+      int start;
+      start = 0;
+      for (int i = 0; i <= close_text.len(); i++) begin
+        if (i == close_text.len() || close_text[i] == ",") begin
+          close_after[close_text.substr(start, i - 1).atoi()] = 1;
+          start = i + 1;
+        end
+      end
+    end
     now = 0;
     clear();
   end
@@ -170,6 +212,12 @@ module sx_mac_model #(
     saw_reject = 0;
     last_commit = -1;
     seen_epochs.delete();
+    results = 0;
+    sweep_request = 0;
+    race_pushed = 0;
+    acks = 0;
+    ack_push = -1;
+    abort_newest = -1;
     u_llr.flush();
     u_res.flush();
   endfunction
@@ -441,10 +489,8 @@ module sx_mac_model #(
   // Push jobs while handles are free
   task automatic push_loop();
     forever begin
-      int job;
-      int inst;
-      logic [31:0] value;
-      while (submit.size() == 0 || hold || live >= JOBS || (serial && inflight.size() > 0)) begin
+      while (submit.size() == 0 || hold || live >= JOBS || (serial && inflight.size() > 0)
+             || (push_limit > 0 && aborts == 0 && pushes >= push_limit)) begin
         @(posedge clk);
       end
       take_lock();
@@ -452,48 +498,109 @@ module sx_mac_model #(
         push_lock = 0;
         continue;
       end
-      job = submit[0];
-      reg_write(REG_JOB_DESC0, desc0[job], 0);
-      reg_write(REG_JOB_DESC0 + 12'h4, desc1[job], 0);
-      reg_write(REG_JOB_DESC0 + 12'h8, desc2[job], 0);
-      reg_write(REG_JOB_DESC0 + 12'hC,
-                desc3[job] ^ (break_name == "desc_tag" && job == 0 ? 32'h0001_0000 : 32'h0), 0);
-      if (prestaged == job) prestaged = -1;
-      else stream_packet(job);
-      inst = inst_job.size();
-      inst_job.push_back(job);
-      inst_handle.push_back(pushes % JOBS);
-      inst_state.push_back(SENT);
-      inst_epoch.push_back(-1);
-      inst_outcome.push_back(-1);
-      inst_cancel.push_back(0);
-      inst_rx_first.push_back(0);
-      inst_rx_beats.push_back(0);
-      inst_llr_start.push_back(0);
-      inst_llr_end.push_back(0);
-      inst_decode_start.push_back(0);
-      inst_decode_end.push_back(0);
-      if (serial) begin
-        reg_read(REG_DECODE_CYCLES, value);
-        inst_decode_start[inst] = 64'(value);
-      end
-      reg_write(REG_JOB_PUSH, 32'h1, 0);
-      pushes++;
-      live++;
-      inflight.push_back(inst);
-      unresolved.push_back(inst);
-      void'(submit.pop_front());
-      reg_read(REG_JOB_HANDLE, value);
-      if (value[4:0] != 5'(inst_handle[inst]) || !value[8])
-        note_error($sformatf(
-                   "JOB_HANDLE 0x%h after push %0d, expected handle %0d",
-                   value,
-                   pushes - 1,
-                   inst_handle[inst]
-                   ));
-      $display("[%0d] push job %0d as handle %0d", now, job, inst_handle[inst]);
+      push_one(0);
       push_lock = 0;
     end
+  endtask
+
+  // Push the next submitted job; a job pushed while an abort awaits its
+  // acknowledge must come back cancelled
+  task automatic push_one(input bit cancel);
+    int job;
+    int inst;
+    logic [31:0] value;
+    job = submit[0];
+    reg_write(REG_JOB_DESC0, desc0[job], 0);
+    reg_write(REG_JOB_DESC0 + 12'h4, desc1[job], 0);
+    reg_write(REG_JOB_DESC0 + 12'h8, desc2[job], 0);
+    reg_write(REG_JOB_DESC0 + 12'hC,
+              desc3[job] ^ (break_name == "desc_tag" && job == 0 ? 32'h0001_0000 : 32'h0), 0);
+    if (prestaged == job) prestaged = -1;
+    else stream_packet(job);
+    inst = inst_job.size();
+    inst_job.push_back(job);
+    inst_handle.push_back(pushes % JOBS);
+    inst_state.push_back(SENT);
+    inst_epoch.push_back(-1);
+    inst_outcome.push_back(-1);
+    inst_cancel.push_back(cancel);
+    inst_rx_first.push_back(0);
+    inst_rx_beats.push_back(0);
+    inst_llr_start.push_back(0);
+    inst_llr_end.push_back(0);
+    inst_decode_start.push_back(0);
+    inst_decode_end.push_back(0);
+    if (serial) begin
+      reg_read(REG_DECODE_CYCLES, value);
+      inst_decode_start[inst] = 64'(value);
+    end
+    reg_write(REG_JOB_PUSH, 32'h1, 0);
+    pushes++;
+    live++;
+    inflight.push_back(inst);
+    if (!cancel) unresolved.push_back(inst);
+    void'(submit.pop_front());
+    reg_read(REG_JOB_HANDLE, value);
+    if (value[4:0] != 5'(inst_handle[inst]) || !value[8])
+      note_error($sformatf(
+                 "JOB_HANDLE 0x%h after push %0d, expected handle %0d",
+                 value,
+                 pushes - 1,
+                 inst_handle[inst]
+                 ));
+    $display("[%0d] push job %0d as handle %0d%0s", now, job, inst_handle[inst],
+             cancel ? " before ABORT_ACK" : "");
+
+    // Close the epoch or request a sweep after chosen pushes. The close
+    // waits for the job to start, because EPOCH_CLOSE closes the open epoch
+    // and a job still queued belongs to none yet.
+    if (close_after.exists(inst)) begin
+      logic [31:0] word;
+      int polls;
+      polls = 0;
+      do begin
+        reg_read(REG_JOB_STATUS + 12'(32 * inst_handle[inst]), word);
+        polls++;
+      end while (word[2:0] == 3'(STATE_QUEUED) && polls < 4000);
+      if (word[2:0] == 3'(STATE_QUEUED))
+        note_error($sformatf("push %0d never left the queue before EPOCH_CLOSE", inst));
+      reg_write(REG_CTRL, (32'(ctrl_enable) << CTRL_ENABLE) | (32'h1 << CTRL_EPOCH_CLOSE), 0);
+      $display("[%0d] EPOCH_CLOSE written after push %0d", now, inst);
+    end
+    if (inst == sweep_now_push) begin
+      reg_write(REG_CTRL, (32'(ctrl_enable) << CTRL_ENABLE) | (32'h1 << CTRL_SWEEP_NOW), 0);
+      $display("[%0d] SWEEP_NOW written after push %0d", now, inst);
+    end
+  endtask
+
+  // Draw from the abort race generator
+  function automatic int unsigned race_draw(int unsigned span);
+    race_rng = rng_step(race_rng);
+    return span == 0 ? 0 : race_rng[63:32] % span;
+  endfunction
+
+  // Keep a job queued until enough commits have arrived
+  task automatic wait_loop();
+    logic [31:0] word;
+    if (wait_inst < 0) return;
+    while (inst_job.size() <= wait_inst) @(posedge clk);
+    while (commits < wait_commits && aborts == 0) begin
+      repeat (64) @(posedge clk);
+      take_lock();
+      reg_read(REG_JOB_STATUS + 12'(32 * inst_handle[wait_inst]), word);
+      push_lock = 0;
+      if (commits < wait_commits && aborts == 0 && word[2:0] != 3'(STATE_QUEUED)) begin
+        note_error($sformatf(
+                   "push %0d (job %0d) is in state %0d after %0d commits, expected queued",
+                   wait_inst,
+                   inst_job[wait_inst],
+                   word[2:0],
+                   commits
+                   ));
+        return;
+      end
+    end
+    $display("[%0d] push %0d stayed queued until commit %0d", now, wait_inst, commits);
   endtask
 
   // Result packets
@@ -582,6 +689,15 @@ module sx_mac_model #(
     inst_outcome[inst] = int'(trailer[1:0]);
     seen_epochs[inst_epoch[inst]] = 1;
     saw_result = 1;
+    results++;
+    if (inst == same_second && same_first >= 0 && inst_epoch[same_first] != inst_epoch[inst])
+      note_error($sformatf(
+                 "push %0d ran in epoch %0d and push %0d in epoch %0d, expected one epoch",
+                 same_first,
+                 inst_epoch[same_first],
+                 inst,
+                 inst_epoch[inst]
+                 ));
     if (header[12:8] != 5'(inst_handle[inst]))
       note_error($sformatf(
                  "result for job %0d carries handle %0d, pushed as %0d",
@@ -618,6 +734,14 @@ module sx_mac_model #(
     case (int'(trailer[1:0]))
       OUTCOME_DECODED: begin
         inst_state[inst] = DONE;
+        if (ack_push >= 0 && inst >= ack_push
+            && 8'(inst_epoch[inst] - abort_newest - 1) >= 8'd128)
+          note_error($sformatf(
+                     "job %0d pushed after ABORT_ACK ran in epoch %0d, not after aborted epoch %0d",
+                     job,
+                     inst_epoch[inst],
+                     abort_newest
+                     ));
         if (inst_epoch[inst] == last_commit)
           note_error($sformatf("job %0d result in epoch %0d after its commit", job, last_commit));
       end
@@ -695,11 +819,30 @@ module sx_mac_model #(
     end
     unresolved.delete();
 
+    // Push a few more jobs before the acknowledge, which must come back cancelled
+    if (race_pushes > 0) begin
+      int count;
+      count = 1 + int'(race_draw(race_pushes));
+      for (int i = 0; i < count && submit.size() > 0 && live < JOBS; i++) begin
+        repeat (race_draw(race_gap + 1)) @(posedge clk);
+        resend.push_back(submit[0]);
+        push_one(1);
+        race_pushed++;
+      end
+      repeat (race_draw(race_gap + 1)) @(posedge clk);
+    end
+
     // Acknowledge, then resubmit in the original order
     reg_read(REG_STATUS, status);
     if (!status[STATUS_ABORT_WAIT])
       note_error($sformatf("STATUS 0x%h after an abort message", status));
     reg_write(REG_CTRL, (32'(ctrl_enable) << CTRL_ENABLE) | (32'h1 << CTRL_ABORT_ACK), 0);
+    reg_read(REG_STATUS, status);
+    if (status[STATUS_ABORT_WAIT])
+      note_error($sformatf("STATUS 0x%h after ABORT_ACK", status));
+    acks++;
+    ack_push = inst_job.size();
+    abort_newest = newest;
     for (int i = resend.size() - 1; i >= 0; i--) submit.push_front(resend[i]);
     $display("[%0d] ABORT_ACK written, %0d jobs to resubmit", now, resend.size());
     hold = 0;
@@ -729,10 +872,18 @@ module sx_mac_model #(
     end
   endtask
 
-  // Request a sweep when results wait long for a commit
+  // Request a sweep when results wait long for a commit, or when the
+  // testbench asks for one
   task automatic kick_loop();
     forever begin
       @(posedge clk);
+      if (sweep_request) begin
+        take_lock();
+        reg_write(REG_CTRL, (32'(ctrl_enable) << CTRL_ENABLE) | (32'h1 << CTRL_SWEEP_NOW), 0);
+        push_lock = 0;
+        sweep_request = 0;
+        $display("[%0d] CTRL.SWEEP_NOW written on request", now);
+      end
       if (sweep_kick > 0 && unresolved.size() > 0 && inflight.size() == 0
           && now - last_message > longint'(sweep_kick)) begin
         $display("[%0d] no commit for %0d cycles, writing CTRL.SWEEP_NOW", now, sweep_kick);
@@ -762,6 +913,10 @@ module sx_mac_model #(
           push_loop();
           receive_loop();
           kick_loop();
+          begin
+            wait_loop();
+            forever @(posedge clk);
+          end
           while (!finished && !stop_request) @(posedge clk);
         join_any
         disable fork;
