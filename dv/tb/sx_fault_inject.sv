@@ -28,7 +28,8 @@ module sx_fault_inject;
     WHEN_COMMIT,
     WHEN_ABORT,
     WHEN_PUSH,
-    WHEN_TESTED
+    WHEN_TESTED,
+    WHEN_PASSED
   } when_e;
 
   logic clk;
@@ -82,6 +83,8 @@ module sx_fault_inject;
 
   sx_fault_record u_record (.clk(clk));
 
+  sx_fault_hold u_hold (.clk(clk));
+
   function automatic void split(string text, ref string fields[$]);
     int start;
     fields.delete();
@@ -113,6 +116,7 @@ module sx_fault_inject;
       "abort": return WHEN_ABORT;
       "push": return WHEN_PUSH;
       "tested": return WHEN_TESTED;
+      "passed": return WHEN_PASSED;
       default: return -1;
     endcase
   endfunction
@@ -197,6 +201,7 @@ module sx_fault_inject;
         WHEN_ABORT: reached = sx_tb_top.u_mac.aborts >= fault_count[f];
         WHEN_PUSH: reached = sx_tb_top.u_mac.pushes >= fault_count[f];
         WHEN_TESTED: reached = u_sweep_mon.tested[fault_group[f]] >= fault_count[f];
+        WHEN_PASSED: reached = u_sweep_mon.passes >= fault_count[f];
         default: reached = 0;
       endcase
       if (!fault_armed[f] && reached) begin
