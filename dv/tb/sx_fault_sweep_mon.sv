@@ -28,6 +28,20 @@ module sx_fault_sweep_mon (
   int beats;
   logic [SWEEP_MISR_W-1:0] state;
 
+  // Leg sub-tests: the window in progress, the grant's receiver, a failing
+  // primary awaiting its arbiter, and the groups the charge rule names
+  bit window_leg;
+  bit window_self;
+  int window_source;
+  int window_index;
+  int grant_group;
+  bit primary_failed;
+  int primary_group;
+  int primary_source;
+  int leg_windows;
+  int leg_missed;
+  bit charged[GROUPS];
+
   // Sweeps and decoder load
   bit sweeping;
   bit pass_seen;
@@ -38,6 +52,11 @@ module sx_fault_sweep_mon (
   bit sweep_passed[$];
   bit measure;
   bit need_all;
+  int passes;
+  int failures;
+  longint unsigned last_start;
+  bit passed_last;
+  bit failed_last;
 
   initial begin
     foreach (tested[g]) begin
@@ -50,10 +69,26 @@ module sx_fault_sweep_mon (
     test_group = 0;
     beats = 0;
     state = '0;
+    window_leg = 0;
+    window_self = 0;
+    window_source = 0;
+    window_index = 0;
+    grant_group = -1;
+    primary_failed = 0;
+    primary_group = 0;
+    primary_source = 0;
+    leg_windows = 0;
+    leg_missed = 0;
+    foreach (charged[g]) charged[g] = 0;
     sweeping = 0;
     pass_seen = 0;
     sweep_start = 0;
     busy_in_sweep = 0;
+    passes = 0;
+    failures = 0;
+    last_start = 0;
+    passed_last = 0;
+    failed_last = 0;
     measure = plusarg_int("sweep_target", 0) != 0;
     need_all = plusarg_int("sweep_check", 0) != 0;
   end
@@ -66,6 +101,97 @@ module sx_fault_sweep_mon (
     return next;
   endfunction
 
+`ifdef SX_LANE_TEST_LEG
+  // Compact the responses of each sub-test; every start pulse clears the
+  // MISR and opens a new window
+  always @(posedge clk) begin
+    if (!sx_tb_top.rst_n) begin
+      testing = 0;
+      grant_group = -1;
+      primary_failed = 0;
+    end else begin
+      bit active;
+      bit start;
+      active = `SX_FAULT_CORE.lane_test.active;
+      start = `SX_FAULT_CORE.lane_test.start;
+      if (active && (start || !testing)) begin
+        if (testing) finish_window();
+        if (grant_group < 0) grant_group = int'(`SX_FAULT_CORE.lane_test.group);
+        testing = 1;
+        test_group = int'(`SX_FAULT_CORE.lane_test.group);
+        window_leg = `SX_FAULT_CORE.lane_test.leg;
+        window_self = `SX_FAULT_CORE.lane_test.leg_self;
+        window_source = int'(`SX_FAULT_CORE.lane_test.leg_source);
+        window_index = int'(`SX_FAULT_CORE.lane_test.leg_level) * 4
+            + int'(`SX_FAULT_CORE.lane_test.leg_low) * 2 + int'(`SX_FAULT_CORE.lane_test.leg_far);
+        beats = 0;
+        state = '0;
+      end
+      if (testing && `SX_FAULT_CORE.lane_test.resp_valid) begin
+        state = misr_step(state, {
+                          `SX_FAULT_CORE.lane_test.resp_flags, `SX_FAULT_CORE.lane_test.resp_data
+                          });
+        beats++;
+      end
+      if (testing && !active && !`SX_FAULT_CORE.lane_test.resp_valid) begin
+        finish_window();
+        if (primary_failed) charge(primary_group, "no arbiter followed the failing leg sub-test");
+        primary_failed = 0;
+        grant_group = -1;
+      end
+    end
+  end
+
+  // Close one window: the column test counts for its group, a leg window
+  // goes through the charge rule
+  function automatic void finish_window();
+    bit match;
+    if (!window_leg) begin
+      finish_test();
+      return;
+    end
+    testing = 0;
+    leg_windows++;
+    if (window_self) match = beats == SWEEP_LEG_BEATS && state == SWEEP_LEG_SELF_SIGNATURE;
+    else match = beats == SWEEP_LEG_BEATS && state == SWEEP_LEG_SIGNATURE[window_index];
+    if (!match) begin
+      leg_missed++;
+      $display(
+          "[%0d] sweep_mon: %0s sub-test of group %0d from source %0d (entry %0d) gave %h after %0d responses",
+          cycle, window_self ? "self" : "leg", test_group, window_source, window_index, state,
+          beats);
+    end
+
+    // Arbitrate a failing primary with the next window
+    if (primary_failed) begin
+      primary_failed = 0;
+      charge(match ? primary_group : primary_source,
+             match ? "arbiter passed" : "arbiter failed");
+      return;
+    end
+    if (!match && !window_self && test_group == grant_group) begin
+      primary_failed = 1;
+      primary_group = test_group;
+      primary_source = window_source;
+    end else if (!match) begin
+      note_error($sformatf(
+                 "%0s sub-test of group %0d failed with no failing primary before it",
+                 window_self ? "self" : "partner",
+                 test_group
+                 ));
+    end
+  endfunction
+
+  function automatic void charge(int group, string reason);
+    if (group < 0 || group >= GROUPS) begin
+      note_error($sformatf("leg charge rule names group %0d", group));
+      return;
+    end
+    charged[group] = 1;
+    $display("[%0d] sweep_mon: leg sub-tests charge group %0d (%0s)", cycle, group, reason);
+  endfunction
+
+`else
   // Compact the responses of each group test
   always @(posedge clk) begin
     if (!sx_tb_top.rst_n) begin
@@ -91,6 +217,7 @@ module sx_fault_sweep_mon (
       if (testing && !active && !`SX_FAULT_CORE.lane_test.resp_valid) finish_test();
     end
   end
+`endif
 
   // Close a group test once its last response is in
   function automatic void finish_test();
@@ -115,9 +242,14 @@ module sx_fault_sweep_mon (
     if (sx_tb_top.rst_n) begin
       if (sweeping && `SX_FAULT_CORE.cfg.decoder_busy) busy_in_sweep++;
       if (sweeping && `SX_FAULT_CORE.cfg.sweep_passed) pass_seen = 1;
+      if (`SX_FAULT_CORE.cfg.sweep_passed && !passed_last) passes++;
+      if (`SX_FAULT_CORE.cfg.sweep_failed && !failed_last) failures++;
+      passed_last = `SX_FAULT_CORE.cfg.sweep_passed;
+      failed_last = `SX_FAULT_CORE.cfg.sweep_failed;
       if (!sweeping && `SX_FAULT_CORE.cfg.sweep_active) begin
         sweeping = 1;
         sweep_start = cycle;
+        last_start = cycle;
         busy_in_sweep = 0;
         pass_seen = 0;
       end else if (sweeping && !`SX_FAULT_CORE.cfg.sweep_active) begin
@@ -146,13 +278,23 @@ module sx_fault_sweep_mon (
                    ));
       if (mismatched[g] > 0 && !failed[g])
         note_error($sformatf("group %0d missed the stored signature but is not marked failed", g));
-      if (failed[g] && mismatched[g] == 0)
+      if (charged[g] && !forced[g])
+        note_error($sformatf("leg sub-tests charge group %0d, which has no forced fault", g));
+      if (charged[g] && !failed[g])
+        note_error($sformatf("leg sub-tests charge group %0d, which is not marked failed", g));
+      if (failed[g] && mismatched[g] == 0 && !charged[g])
         note_error($sformatf("group %0d is marked failed but matched the stored signature", g));
       if (need_all && !forced[g] && matched[g] == 0)
         note_error($sformatf("group %0d was never tested with a matching signature", g));
     end
     $display("sweep_mon: %0d of %0d groups reproduced the stored signature %h",
              covered, GROUPS, SWEEP_SIGNATURE);
+`ifdef SX_LANE_TEST_LEG
+    $display("sweep_mon: %0d leg sub-tests, %0d missed their stored signature", leg_windows,
+             leg_missed);
+`else
+    $display("sweep_mon: built without leg sub-tests (SX_LANE_TEST_LEG undefined)");
+`endif
     for (int g = 0; g < GROUPS; g++) begin
       $display("sweep_mon: group %0d tested %0d times, %0d matched, %0d missed", g, tested[g],
                matched[g], mismatched[g]);
