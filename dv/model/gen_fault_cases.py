@@ -131,13 +131,99 @@ def case_proto_queue():
     return case
 
 
+def case_proto_race():
+    """New data of Y, then its retransmission pushed while the abort awaits ABORT_ACK."""
+    case = Case("proto_race", FAULT_SEED + 9)
+    case.config = Config(epoch_jobs=1)
+    y = tbs_for(2, 104, 1, "some")
+    case.add("x", y, rv=0, rate=0.5, slot=5, channel="mild", note="committed block X")
+    case.add("y", y, rv=0, rate=0.5, slot=5, channel="fail", note="new data of Y, fails alone")
+    case.add("y", y, rv=2, new_data=False, rate=0.5, slot=5, channel="hard",
+             note="pushed before ABORT_ACK, then resubmitted")
+    case.add("z", y, rv=0, rate=0.5, slot=6, channel="mild")
+    case.add("w", y, rv=0, rate=0.5, slot=7, channel="clean")
+    return case
+
+
+def case_proto_slot():
+    """New data and its retransmission on one empty slot, back to back."""
+    case = Case("proto_slot", FAULT_SEED + 10)
+    case.config = Config(epoch_jobs=4)
+    y = tbs_for(2, 104, 1, "some")
+    case.add("y", y, rv=0, rate=0.5, slot=7, channel="fail", note="new data of Y, fails alone")
+    case.add("y", y, rv=2, new_data=False, rate=0.5, slot=7, channel="hard",
+             note="reads the half the first job wrote")
+    case.add("z", y, rv=0, rate=0.5, slot=8, channel="mild", note="other slot")
+    return case
+
+
+def case_proto_drain():
+    """Two retransmissions of one slot in one epoch behind a committed half."""
+    case = Case("proto_drain", FAULT_SEED + 11)
+    case.config = Config(epoch_jobs=4)
+    x = tbs_for(2, 208, 1, "some")
+    case.add("x", x, rv=0, rate=0.6, slot=2, channel="fail", note="committed alone")
+    case.add("x", x, rv=2, new_data=False, rate=0.6, slot=2, channel="fail",
+             note="reads the committed half")
+    case.add("x", x, rv=3, new_data=False, rate=0.6, slot=2, channel="hard",
+             note="reads the pending half in place")
+    case.add("z", x, rv=0, rate=0.5, slot=9, channel="mild", note="other slot")
+    return case
+
+
+def case_proto_order():
+    """A retransmission and new data of another block on one slot in one epoch."""
+    case = Case("proto_order", FAULT_SEED + 12)
+    case.config = Config(epoch_jobs=4)
+    x = tbs_for(2, 208, 1, "some")
+    case.add("x", x, rv=0, rate=0.6, slot=3, channel="mild", note="committed block X")
+    case.add("x", x, rv=2, new_data=False, rate=0.6, slot=3, channel="mild",
+             note="retransmission of X")
+    case.add("y", x, rv=0, rate=0.6, slot=3, channel="fail", note="new data of Y")
+    case.add("y", x, rv=2, new_data=False, rate=0.6, slot=3, channel="hard",
+             note="after the commit, combines with Y alone")
+    return case
+
+
+def case_proto_epochs():
+    """Short jobs, one per epoch, for the held result stream and held responses."""
+    case = Case("proto_epochs", FAULT_SEED + 13)
+    case.config = Config(epoch_jobs=1)
+    y = tbs_for(2, 104, 1, "some")
+    for number in range(4):
+        case.add(number, y, rv=0, rate=0.5, slot=12 + number,
+                 channel=["mild", "clean"][number % 2])
+    return case
+
+
+def case_proto_write_error():
+    """New data with a write error on a slot holding an older block."""
+    case = Case("proto_write_error", FAULT_SEED + 14)
+    case.config = Config(epoch_jobs=1)
+    b = tbs_for(2, 384, 1, "some")
+    case.fault("write", slot=4, cb=0, burst=8)
+    case.add("x", b, rv=0, rate=0.9, slot=4, channel="mild", note="committed block X")
+    case.add("y", b, rv=0, rate=0.4, slot=4, channel="mild", note="new data of Y, write error")
+    case.add("y", b, rv=2, new_data=False, g=16000, slot=4, channel="mild",
+             note="finds the slot empty and decodes its own LLRs")
+    case.expect(1, "see a write error", lambda r: r.errors == 8)
+    case.expect(2, "decode alone", lambda r: r.read_half is None and r.errors == 0)
+    return case
+
+
 def case_sweep_load():
-    """Decoder load near 75 % for the sweep time, at Zc 384 with repetition."""
+    """Decoder load near 75 % for the sweep time, at Zc 384 with repetition.
+
+    Five iterations of a BG2 Zc 384 block take less time than the intake of
+    116,000 LLRs, so the LLR stream sets the pace and the decoder is busy
+    about three quarters of the time. Six epochs give two sweeps in the load
+    window of the target line.
+    """
     case = Case("sweep_load", FAULT_SEED + 8)
     case.config = Config(epoch_jobs=4)
     c = tbs_for(2, 384, 1, "some")
-    for number in range(16):
-        case.add(number, c, rv=0, g=40000, slot=50 + number, max_iter=5, channel="fail",
+    for number in range(24):
+        case.add(number, c, rv=0, g=116000, slot=50 + number, max_iter=5, channel="fail",
                  note="runs every iteration")
     return case
 
@@ -151,6 +237,12 @@ CASES = {
     "short_jobs": case_short_jobs,
     "proto_queue": case_proto_queue,
     "sweep_load": case_sweep_load,
+    "proto_race": case_proto_race,
+    "proto_slot": case_proto_slot,
+    "proto_drain": case_proto_drain,
+    "proto_order": case_proto_order,
+    "proto_epochs": case_proto_epochs,
+    "proto_write_error": case_proto_write_error,
 }
 
 
