@@ -487,6 +487,79 @@ the committed soft buffer and every result with the reference model.
    Expected: the abort message names epochs 4 and 5 and the new job runs in
    epoch 6.
 
+Where each case runs
+~~~~~~~~~~~~~~~~~~~~
+
+Every case runs in ``make test-faults`` (``dv/tb/fault_tests.txt``) unless
+the table says otherwise. The settings above are followed with the
+differences listed under the table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Run
+     - Result
+   * - ``proto_same_slot_back_to_back``
+     - ``proto_slot/same_slot_back_to_back`` (one epoch), and
+       ``proto_slot/wait_older_epoch`` (EPOCH_CLOSE between the pushes)
+     - passed
+   * - ``proto_drain_counts_buffered_writes``
+     - ``proto_drain/drain_counts_buffered_writes``
+     - passed
+   * - ``proto_write_order_same_slot``
+     - ``proto_order/write_order_same_slot``
+     - passed
+   * - ``proto_abort_cancels_queued``
+     - ``proto_queue/abort_cancels_queued``
+     - passed
+   * - ``proto_abort_ack_race``
+     - ``proto_race/abort_ack_race``, and
+       ``short_jobs/abort_ack_race_random`` with up to five pushes
+     - passed
+   * - ``proto_commit_before_abort``
+     - ``proto_epochs/commit_before_abort``
+     - passed
+   * - ``proto_qualify_after_drain``
+     - ``proto_epochs/qualify_after_drain`` (B held 2,000 cycles) and
+       ``proto_epochs/qualify_after_drain_short`` (B held 300 cycles)
+     - the 2,000-cycle run fails in the soft-buffer DMA's own checker
+       (``a_b_owner``) after the held responses return, and is a listed
+       known issue. The 300-cycle run passes.
+   * - ``proto_fault_after_group_test``
+     - ``zc384/fault_after_group_test``
+     - passed
+   * - ``proto_wait_older_epoch``
+     - ``proto_slot/wait_older_epoch``
+     - passed
+   * - ``proto_write_error_new_data``
+     - ``proto_write_error/write_error_new_data``, and
+       ``harq_errors/write_error_new_data`` in ``make test-top``
+     - passed
+   * - ``proto_epoch_number_after_abort``
+     - every run with an abort: the injector checks the first decoded epoch
+       after an abort, and the MAC checks every job pushed after ABORT_ACK
+     - passed
+
+Differences from the settings above:
+
+- Write responses of ``proto_same_slot_back_to_back`` are delayed by the
+  memory model's write latency (300 cycles), not by a hold.
+- The W hold of ``proto_drain_counts_buffered_writes`` starts when the first
+  read burst returns, which is J1's first burst, not its last.
+- The rule that J2 issues no read of the slot before the B response of J1's
+  last write is checked per burst: no read is issued for a burst whose write
+  awaits its response. A read of another burst of the slot in that window is
+  not flagged at the port, and the data check against the model catches it
+  only where it changes a result.
+- In ``proto_qualify_after_drain`` SWEEP_NOW is written 100 cycles into the
+  hold (20 cycles in the short run), and the run fails if no sweep ran during
+  the hold.
+- J2 of ``proto_abort_ack_race`` is pushed only after the abort message
+  because the MAC pushes two jobs and then waits for the first abort. Its
+  lack of soft-buffer access is checked through the resubmitted J2's
+  result, not at the port.
+
 Reachability
 ------------
 
@@ -524,8 +597,9 @@ What the models leave out
   because it comes close to the time limit. The array-failed state is not
   modelled.
 - The message model has no EPOCH_CLOSE, no register-driven sweep and no
-  rejected jobs (HARQ_MISMATCH). The MAC writes ABORT_ACK only after the
-  abort message and pushes nothing new between them.
+  rejected jobs (HARQ_MISMATCH). Its MAC writes ABORT_ACK only after the
+  abort message and pushes nothing new between them. The top-level MAC model
+  does push in that window (``proto_abort_ack_race``).
 - Each job of the message model is one burst with one read and one write.
   Coverage, spans and per-half parameters are not modelled in either model.
 - The pipeline model has one lane group, one EPOCH_CLOSE choice, jobs queued

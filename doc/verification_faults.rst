@@ -72,6 +72,59 @@ no decoded result of an aborted epoch follows its abort message, a commit
 message never names an aborted epoch, and the first decoded result after an
 abort carries the epoch after the newest aborted one.
 
+Held handshakes and the MAC's epoch script
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The hold module (``dv/tb/sx_fault_hold.sv``, inside the injector) stops one
+channel for a window by forcing both its valid and its ready net low
+together, so that neither side completes a transfer and neither side sees a
+valid taken back. A hold starts and ends between clock edges, and it starts
+only in a cycle in which the channel offers nothing. A hold is given as::
+
+   +holdN=CHANNEL,AFTER,COUNT,DELAY,LENGTH
+
+with N from 1 to 3. CHANNEL is ``b`` or ``w`` of the soft-buffer port, or
+``res`` for the result stream. AFTER is ``start``, ``cycle``, ``commit``,
+``abort``, ``push``, ``result`` (result packets received), ``aw`` (write
+addresses accepted), ``rlast`` (read bursts returned) or ``passed`` (passing
+sweeps), counted to COUNT. The hold begins DELAY cycles later and lasts
+LENGTH cycles, or until a sweep fails when LENGTH is 0. A hold that never
+began or never ended fails the run.
+
+The same module checks two soft-buffer rules on every run: every write uses
+AWID 0, and no read is issued for a burst whose write still awaits its B
+response. With ``+hold_sweep_now=D`` it asks the MAC for CTRL.SWEEP_NOW D
+cycles into the first hold, and with ``+hold_qualify=1`` it fails the run if
+the first commit message after the first hold does not follow a sweep that
+started after the hold ended.
+
+The MAC model takes these options in addition to its normal behaviour.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Plusarg
+     - Behaviour
+   * - ``+push_limit=N``
+     - push at most N jobs until the first abort message
+   * - ``+abort_race=N``, ``+race_gap=D``
+     - after each abort message and before ABORT_ACK, push 1 to N further
+       jobs with random gaps of up to D cycles. Each must come back
+       cancelled, after the abort message, and is resubmitted in its
+       original order
+   * - ``+close_after=I,J``
+     - write CTRL.EPOCH_CLOSE after pushes I and J, once that job has left
+       the queue
+   * - ``+wait_push=I``, ``+wait_commits=C``
+     - poll the status of push I and fail if it leaves STATE 1 (queued)
+       before C commit messages have arrived
+   * - ``+same_epoch_first=I``, ``+same_epoch_second=J``
+     - fail if pushes I and J ran in different epochs
+
+In every run with an abort the MAC also checks that STATUS[10] is set before
+its ABORT_ACK and clear after it, and that every decoded job pushed after
+ABORT_ACK ran in an epoch after the newest aborted one.
+
 Cases
 ~~~~~
 
@@ -138,6 +191,39 @@ The cases are listed in ``dv/tb/fault_tests.txt`` and written by
    * - ``zc384/fault_after_group_test``
      - group 0 right after its first group test
      - protocol-model case ``proto_fault_after_group_test``
+   * - ``proto_race/abort_ack_race``
+     - group 8 after the first commit; two jobs pushed, then the
+       retransmission of the failing block and up to two more pushed between
+       the abort message and ABORT_ACK
+     - protocol-model case ``proto_abort_ack_race``
+   * - ``short_jobs/abort_ack_race_random``
+     - group 11 after the third commit; six jobs pushed, then one to five
+       pushed before ABORT_ACK with gaps of up to 500 cycles
+     - the window pushes are cancelled, resubmitted and decoded
+   * - ``proto_slot/same_slot_back_to_back``
+     - none; write responses 300 cycles late
+     - protocol-model case ``proto_same_slot_back_to_back``, first run
+   * - ``proto_slot/wait_older_epoch``
+     - none; EPOCH_CLOSE after the first push
+     - ``proto_wait_older_epoch`` and the second run of
+       ``proto_same_slot_back_to_back``
+   * - ``proto_drain/drain_counts_buffered_writes``
+     - none; W held for 150 cycles after the first read burst returns
+     - protocol-model case ``proto_drain_counts_buffered_writes``
+   * - ``proto_order/write_order_same_slot``
+     - none; reads reordered and interleaved across IDs
+     - protocol-model case ``proto_write_order_same_slot``
+   * - ``proto_epochs/commit_before_abort``
+     - result stream held after the first result until a sweep fails,
+       group 6 after the first passing sweep
+     - protocol-model case ``proto_commit_before_abort``
+   * - ``proto_epochs/qualify_after_drain``
+     - B held for 2,000 cycles from the first write, SWEEP_NOW during the
+       hold
+     - protocol-model case ``proto_qualify_after_drain``
+   * - ``proto_write_error/write_error_new_data``
+     - SLVERR on one write of new data to a slot holding another block
+     - protocol-model case ``proto_write_error_new_data``
 
 Group test signature and sweep time
 -----------------------------------
@@ -151,6 +237,19 @@ forced fault, a group that misses it and is not marked failed, and a group
 that is marked failed although it matched all fail the run. With
 ``+sweep_check=1`` every group, the spare included, must have reproduced the
 signature at least once.
+
+When the design's ``lane_test`` interface carries the leg sub-tests of the
+group test (``start``, ``leg``, ``leg_self``, ``leg_source``, ``leg_level``,
+``leg_low`` and ``leg_far``, announced by the define ``SX_LANE_TEST_LEG``),
+the monitor opens a window at every ``start`` pulse instead of at every
+change of group. A column window is compared with ``SWEEP_SIGNATURE``, a
+leg or partner window with ``SWEEP_LEG_SIGNATURE`` at index
+``4 x level + 2 x low + far``, and a self window with
+``SWEEP_LEG_SELF_SIGNATURE``. A failing leg window of the grant's own group
+is arbitrated by the next window: when that also fails, the source group is
+charged, otherwise the receiving group. Every charged group must carry a
+forced fault and be marked failed. Without the define the monitor keeps the
+rule above, and the report says so.
 
 The sweep time is taken from ``sweep_active`` on the core's ``cfg``
 interface, with the cycles in which ``decoder_busy`` is set counted inside
@@ -217,9 +316,9 @@ without them, and the legs that carried no data are listed by the run.
 Results
 -------
 
-Figures from ``make test-faults`` were taken with the same build and runner
-called by hand on a heavily loaded machine. The targets are the
-requirements' figures.
+The figures below come from ``make test-faults FAULT_JOBS=2`` on a heavily
+loaded machine (32 runs in 455 s). The targets are the requirements'
+figures.
 
 .. list-table::
    :header-rows: 1
@@ -233,8 +332,8 @@ requirements' figures.
      - 25 of 25
      - 25 of 25
      - ``make test-faults`` (``zc384/sweep_signature``)
-   * - sweep time at about 75 % decoder load
-     - not measured at 75 %: 17,687 cycles at 83.8 % load
+   * - sweep time at 75 % decoder load
+     - 11,529 cycles at 75.2 % load
      - 250,000 cycles
      - ``make test-faults`` (``sweep_load/sweep_time``)
    * - collapsed stuck-at faults of one lane and its shifter slice detected
@@ -242,13 +341,15 @@ requirements' figures.
      - 95 %
      - ``make faultsim``
 
-The one sweep that ran while jobs decoded took 17,687 cycles at 83.8 %
-decoder load with 5 iterations a job, and 20,677 cycles at 86.2 % with 6
-iterations a job. Neither lies in the window of 70 to 80 % that the target
-line accepts, so the target reads as not measured.
-
-The fault cases gave the outcomes below. ``dv/known_issues.txt`` lists every
-run that fails, with its reason.
+The load is set by the job mix of ``sweep_load``: 24 BG2 jobs at Zc 384 with
+G = 116,000, five iterations each, so that the LLR stream, not the decoder,
+sets the pace. Two sweeps ran inside the 70 to 80 % window that the target
+line accepts (11,529 cycles at 75.2 % and 11,372 cycles at 74.9 %), and the
+line reports the longer. The same case with G = 40,000 to 96,000 keeps the
+decoder saturated and gives 83 % to 84 % in its one loaded sweep, and with
+G = 128,000 gives 67 % to 71 %. Sweeps that run while the decoder idles take
+2,852 cycles. The group test of this build has no leg sub-tests, so the
+figure is the column test's only.
 
 .. list-table:: Outcomes of the fault list
    :header-rows: 1
@@ -258,51 +359,52 @@ run that fails, with its reason.
    * - ``zc384/sweep_signature``
      - passed, 25 of 25 groups match
    * - ``sweep_load/sweep_time``
-     - passed, sweep time not measured at 75 % load
-   * - ``zc384/spare_np_result``
-     - passed: one abort, group 5 failed, full width
-   * - ``zc384/spare_shift_out``
-     - passed: group 0 failed, full width
-   * - ``zc384/spare_itself``
-     - passed: group 24 failed, full width
+     - passed, target met at 75.2 % load
+   * - ``zc384/spare_np_result``, ``spare_shift_out``, ``spare_itself``
+     - passed
    * - ``zc384/spare_bank_write``
      - failed: wrong bits committed
-   * - ``zc384_bg1/half_two_pass``
-     - passed: half width
-   * - ``zc192/half_one_pass``
-     - passed: half width
-   * - ``zc192/half_second_later``
+   * - ``zc384_bg1/half_two_pass``, ``zc192/half_one_pass``,
+       ``zc192/half_second_later``
      - passed: half width
    * - ``array_failed/array_failed``
-     - failed: STATUS.OUTSTANDING 1 at the end, every result as specified
-   * - ``harq_chain/after_spares_retx``
      - passed
-   * - ``zc384/after_spares_epoch``
+   * - ``harq_chain/after_spares_retx``, ``zc384/after_spares_epoch``,
+       ``harq_chain/retx_fault``, ``retx_fault_late``
      - passed
-   * - ``harq_chain/retx_fault``
-     - passed
-   * - ``harq_chain/retx_fault_late``
-     - passed
-   * - ``short_jobs/abort_queued``
-     - passed
-   * - ``short_jobs/abort_after_commit``
-     - passed
-   * - ``short_jobs/abort_two_epochs``
+   * - ``short_jobs/abort_queued``, ``abort_after_commit``,
+       ``abort_two_epochs``
      - passed
    * - ``zc384/shift_stage0``
      - passed: only group 9 failed
-   * - ``zc384/shift_stage1``
+   * - ``zc384/shift_stage1``, ``zc192/shift_stage2``
      - failed: wrong bits committed
-   * - ``zc192/shift_stage2``
-     - failed: wrong bits committed
-   * - ``proto_queue/abort_cancels_queued``
+   * - ``proto_queue/abort_cancels_queued``, ``zc384/fault_after_group_test``
      - passed
-   * - ``zc384/fault_after_group_test``
+   * - ``proto_race/abort_ack_race``
+     - passed: one push before ABORT_ACK, cancelled and resubmitted
+   * - ``short_jobs/abort_ack_race_random``
+     - passed: three pushes before ABORT_ACK, cancelled and resubmitted
+   * - ``proto_slot/same_slot_back_to_back``, ``wait_older_epoch``
+     - passed
+   * - ``proto_drain/drain_counts_buffered_writes``
+     - passed
+   * - ``proto_order/write_order_same_slot``
+     - passed
+   * - ``proto_epochs/commit_before_abort``
+     - passed: the held commit message of epoch 0 left before the abort of
+       epochs 1 to 3
+   * - ``proto_epochs/qualify_after_drain``
+     - failed: the DMA checker ``a_b_owner`` fires after the held write
+       responses return
+   * - ``proto_epochs/qualify_after_drain_short``
+     - passed: the sweep started during the hold did not commit, the next one
+       did
+   * - ``proto_write_error/write_error_new_data``
      - passed
 
-The run gave 19 passing and 5 failing result lines (22 runs and two target
-lines). The build was made before the last merge of the main branch, which changed
-the layer-order ROM, and the runs were not repeated after it.
+The run gave 30 passing and 4 failing result lines (32 runs and two target
+lines). ``dv/known_issues.txt`` lists every run that fails, with its reason.
 
 Findings
 ~~~~~~~~
@@ -314,10 +416,15 @@ Findings
   arrives as ``...3a1a87d1...`` where the reference model gives
   ``...3a1e87d1...``. The bank path of a lane is therefore a place where a
   defect reaches committed state.
-- After the array fails, every job ends with outcome 3 as specified, but
-  STATUS.OUTSTANDING still reads 1 at the end of ``array_failed``
-  (STATUS 0x00090301, seed 40), where the specification frees a handle when
-  its job reaches a final state.
+- Write responses held for 400 cycles or more and then returned one a cycle
+  make the soft-buffer DMA's own checker fire (``a_b_owner``, a B response
+  while no job has writes in flight), in ``proto_epochs/qualify_after_drain``
+  (seed 60, first failure at cycle 9,010 with a 2,000-cycle hold, at 3,414
+  with 600 and 2,590 with 400). At the port every response answers an
+  outstanding write of ID 0, so the DMA's job tracking, its checker or the
+  way the hold returns the responses is wrong. Responses delayed by the
+  memory model's own latency (2,000 cycles, spaced as the writes were) pass,
+  and the cause has not been found from the ports.
 - A stuck level output of a shifter slice in stage 1 or 2 (``shift_stage1``,
   level 4, seed 49, and ``shift_stage2``, level 7, seed 50) passes every group
   test and epoch 0 commits wrong decoded bits. The level outputs at those
@@ -366,13 +473,11 @@ its value is known. Two runs before the hash seed was fixed gave 60.33 % and
 What was not run
 ~~~~~~~~~~~~~~~~
 
-- The abort-acknowledge race with a push between the abort message and
-  ABORT_ACK, because the MAC model holds its pushes in that window. Jobs
-  pushed between the sweep failure and the abort message are cancelled in
-  ``short_jobs/abort_queued``.
-- Seven of the protocol-model cases (listed in ``dv/known_issues.txt``),
-  which need EPOCH_CLOSE between pushes, a held result stream or held write
-  responses. ``proto_epoch_number_after_abort`` is checked by the injector's
-  epoch rule in every run with an abort.
+- The leg sub-test checks of the sweep monitor. They are compiled only when
+  the design defines ``SX_LANE_TEST_LEG``, which no design on this branch
+  does, so they have been parsed but never run against a design.
+- A fault on a shifter net upstream of a tap's fork. The injector forces
+  only the tap outputs, so a source-path fault that the column test misses
+  cannot be placed at the top level.
 - The bijection check in half width, where the invariant checker skips the
   columns and counts them.
