@@ -475,7 +475,9 @@ What was not run
 
 - The leg sub-test checks of the sweep monitor. They are compiled only when
   the design defines ``SX_LANE_TEST_LEG``, which no design on this branch
-  does, so they have been parsed but never run against a design.
+  does. They were elaborated against a stub of the extended ``lane_test``
+  interface with slang and Verilator's lint, but have never run against a
+  design.
 - A fault on a shifter net upstream of a tap's fork. The injector forces
   only the tap outputs, so a source-path fault that the column test misses
   cannot be placed at the top level.
