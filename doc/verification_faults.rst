@@ -217,9 +217,10 @@ The cases are listed in ``dv/tb/fault_tests.txt`` and written by
      - result stream held after the first result until a sweep fails,
        group 6 after the first passing sweep
      - protocol-model case ``proto_commit_before_abort``
-   * - ``proto_epochs/qualify_after_drain``
-     - B held for 2,000 cycles from the first write, SWEEP_NOW during the
-       hold
+   * - ``proto_epochs/qualify_after_drain``,
+       ``qualify_after_drain_short``
+     - B held for 2,000 (or 300) cycles from the first write, SWEEP_NOW
+       during the hold
      - protocol-model case ``proto_qualify_after_drain``
    * - ``proto_write_error/write_error_new_data``
      - SLVERR on one write of new data to a slot holding another block
