@@ -317,9 +317,10 @@ without them, and the legs that carried no data are listed by the run.
 Results
 -------
 
-The figures below come from ``make test-faults FAULT_JOBS=2`` on a heavily
-loaded machine (32 runs in 455 s). The targets are the requirements'
-figures.
+The figures below come from ``make test-faults FAULT_JOBS=2`` on a loaded
+machine, after the main branch was merged (32 runs and their case
+generation in 200 s, on the top-level build that ``make test-top`` shares).
+The targets are the requirements' figures.
 
 .. list-table::
    :header-rows: 1
