@@ -606,8 +606,10 @@ module sx_sb_dma
   assign sb.wlast = w_last;
   assign sb.wstrb = '1;
 
-  // Write responses belong to the oldest job with writes in flight
-  assign sb.bready = live && wr_evt_in_ready;
+  // Write responses belong to the oldest job with writes in flight. Hold
+  // them while the oldest job has none, because it drains that cycle and a
+  // response taken then would be charged to it instead of the next job.
+  assign sb.bready = live && wr_evt_in_ready && (trk_writes[trk_head] != '0);
   assign b_fire = sb.bvalid && sb.bready;
   assign b_err = sb.bresp[1];
   assign ctx_wr_err_valid = b_fire && b_err;
