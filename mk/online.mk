@@ -19,6 +19,8 @@ test-online:
 	@$(PYTHON) scripts/gen_sweep.py --package $(ONLINE_BUILD)/sx_sweep_pkg.sv \
 		--responses $(ONLINE_BUILD)/vectors/responses.hex \
 		--beats $(ONLINE_BUILD)/vectors/beats.hex \
+		--leg-responses $(ONLINE_BUILD)/vectors/leg_responses.hex \
+		--leg-vectors $(ONLINE_BUILD)/vectors/leg_vectors.hex \
 		|| (echo "FAIL online_vectors" > $(RESULTS)/test-online.txt; exit 1)
 	@cmp -s $(ONLINE_BUILD)/sx_sweep_pkg.sv rtl/gen/sx_sweep_pkg.sv \
 		|| (echo "FAIL online_package_stale" > $(RESULTS)/test-online.txt; \

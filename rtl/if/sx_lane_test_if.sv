@@ -3,6 +3,8 @@
 interface sx_lane_test_if
   import sx_pkg::*;
 ();
+  localparam int LEG_LEVEL_W = 4;
+
   // Test drive, overriding the repair map for the group under test. Vectors
   // enter at the input of one shift stage (stage 0 is the network input) so
   // that no other group's columns lie in the tested path.
@@ -13,6 +15,16 @@ interface sx_lane_test_if
   logic [SHIFT_W-1:0]                  rotate;
   logic [GROUP_LANES-1:0][POST_W-1:0]  data;
   logic [1:0]                          np_op;
+
+  // Sub-test of a grant. A leg sub-test drives one level of the group under
+  // test from the source group's columns, or tests the source's own path.
+  logic                                start;
+  logic                                leg;
+  logic                                leg_self;
+  logic [GROUP_W-1:0]                  leg_source;
+  logic [LEG_LEVEL_W-1:0]              leg_level;
+  logic                                leg_low;
+  logic                                leg_far;
 
   // Response of the group under test
   logic                                resp_valid;
@@ -27,6 +39,13 @@ interface sx_lane_test_if
       output rotate,
       output data,
       output np_op,
+      output start,
+      output leg,
+      output leg_self,
+      output leg_source,
+      output leg_level,
+      output leg_low,
+      output leg_far,
       input resp_valid,
       input resp_data,
       input resp_flags
@@ -40,6 +59,13 @@ interface sx_lane_test_if
       input rotate,
       input data,
       input np_op,
+      input start,
+      input leg,
+      input leg_self,
+      input leg_source,
+      input leg_level,
+      input leg_low,
+      input leg_far,
       output resp_valid,
       output resp_data,
       output resp_flags

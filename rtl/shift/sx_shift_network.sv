@@ -20,6 +20,8 @@ module sx_shift_network
   localparam int CLASSES = 6;
   localparam logic [GROUP_W-1:0] TEST_GROUPS = GROUP_W'(1);
   localparam int TEST_ZC = GROUP_LANES;
+  localparam int LEG_LEVEL_W = 4;
+  localparam int LEG_OWN_LEVELS = LANE_BITS;
 
   // Group offset class of the source of a level, for a lane of a group
   function automatic int high_class(int lane, int level);
@@ -91,6 +93,22 @@ module sx_shift_network
   logic                                                valid_first_q;
   logic                                                valid_second_q;
   logic                                                valid_out_q;
+
+  // Leg sub-tests. The receiver and the far or near kind hold for a whole
+  // phase; level, side and source come with each beat and follow it down
+  // the stages.
+  logic                                                leg_q;
+  logic                                                leg_self_q;
+  logic [    GROUP_W-1:0]                              leg_group_q;
+  logic                                                leg_far_q;
+  logic [     GROUPS-1:0]                              leg_receiver;
+  logic [     GROUPS-1:0]                              leg_load;
+  logic [SHIFT_STAGES-1:0]                             beat_leg;
+  logic [SHIFT_STAGES-1:0][LEG_LEVEL_W-1:0]            beat_level;
+  logic [SHIFT_STAGES-1:0]                             beat_low;
+  logic [SHIFT_STAGES-1:0]                             beat_receiver;
+  logic [SHIFT_STAGES-1:0][    GROUP_W-1:0]            beat_group;
+  logic [SHIFT_STAGES-1:0][     LEVELS-1:0]            beat_select;
 
   // Group test injection
   logic [     GROUPS-1:0]                              inject;
@@ -174,6 +192,14 @@ module sx_shift_network
         high_none_class[q][c] = !used_q[q] || above >= int'(groups_q);
         low_far_class[q][c]   = gap_valid_q && logical_q[q] >= gap_q && below < int'(gap_q);
         low_none_class[q][c]  = !used_q[q] || below < 0;
+
+        // Open every class of a leg receiver, far legs for the crossing ones
+        if (leg_receiver[q]) begin
+          high_far_class[q][c]  = leg_far_q && c > 0;
+          high_none_class[q][c] = 1'b0;
+          low_far_class[q][c]   = leg_far_q && c > 0;
+          low_none_class[q][c]  = 1'b0;
+        end
       end
     end
   end
@@ -253,7 +279,8 @@ module sx_shift_network
     end
   end
 
-  // Assemble each group's level selects
+  // Assemble each group's level selects. A leg sub-test selects one level
+  // of its receiver and leaves every other group on pass-through.
   always_comb begin
     for (int q = 0; q < GROUPS; q++) begin
       high_shift[q] = {
@@ -264,6 +291,17 @@ module sx_shift_network
       };
       for (int i = 0; i < GROUP_LANES; i++) begin
         take_high[q][i] = merge_below_q[q] || (merge_equal_q[q] && merge_lanes_q[q][i]);
+      end
+      for (int s = 0; s < SHIFT_STAGES; s++) begin
+        if (beat_leg[s]) begin
+          for (int k = s * LEVELS_PER_STAGE; k < (s + 1) * LEVELS_PER_STAGE; k++) begin
+            high_shift[q][k] = beat_group[s] == GROUP_W'(q) && !beat_low[s] && beat_select[s][k];
+            low_shift[q][k]  = beat_group[s] == GROUP_W'(q) && beat_low[s] && beat_select[s][k];
+          end
+        end
+      end
+      if (beat_leg[SHIFT_STAGES-1]) begin
+        take_high[q] = {GROUP_LANES{!beat_low[SHIFT_STAGES-1]}};
       end
     end
   end
@@ -283,11 +321,72 @@ module sx_shift_network
 
   assign lanes.valid = valid_out_q;
 
+  // Register the leg sub-test fields
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      leg_q <= 1'b0;
+    end else begin
+      leg_q <= test.active && test.leg;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    leg_self_q  <= test.leg_self;
+    leg_group_q <= test.group;
+    leg_far_q   <= test.leg_far;
+  end
+
+  // Carry each leg beat's receiver, level and side along the stages. A self
+  // test of a source has no receiver and leaves every select at zero.
+  assign beat_leg[0]      = test.active && test.valid && test.leg;
+  assign beat_receiver[0] = !test.leg_self;
+  assign beat_level[0]    = test.leg_level;
+  assign beat_low[0]      = test.leg_low;
+  assign beat_group[0]    = test.group;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beat_leg[SHIFT_STAGES-1:1] <= '0;
+    end else begin
+      beat_leg[SHIFT_STAGES-1:1] <= beat_leg[SHIFT_STAGES-2:0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    beat_level[SHIFT_STAGES-1:1] <= beat_level[SHIFT_STAGES-2:0];
+    beat_low[SHIFT_STAGES-1:1]      <= beat_low[SHIFT_STAGES-2:0];
+    beat_receiver[SHIFT_STAGES-1:1] <= beat_receiver[SHIFT_STAGES-2:0];
+    beat_group[SHIFT_STAGES-1:1] <= beat_group[SHIFT_STAGES-2:0];
+  end
+
+  always_comb begin
+    for (int s = 0; s < SHIFT_STAGES; s++) begin
+      for (int k = 0; k < LEVELS; k++) begin
+        beat_select[s][k] = beat_receiver[s] && beat_level[s] == LEG_LEVEL_W'(k);
+      end
+    end
+  end
+
+  // Decode the receiver of the phase, and the groups that load a beat's
+  // vector. The source always loads it. The receiver loads it only below
+  // level 4, where its own lanes are sources too, so that above it a select
+  // stuck on pass-through returns zero.
+  always_comb begin
+    for (int q = 0; q < GROUPS; q++) begin
+      leg_receiver[q] = leg_q && !leg_self_q && leg_group_q == GROUP_W'(q);
+      leg_load[q] = test.leg && (test.leg_source == GROUP_W'(q) ||
+          (!test.leg_self && test.group == GROUP_W'(q) &&
+           test.leg_level < LEG_LEVEL_W'(LEG_OWN_LEVELS)));
+    end
+  end
+
   // Steer test vectors into the stage input of the group under test
   always_comb begin
     for (int q = 0; q < GROUPS; q++) begin
-      inject[q] = test.active && test.valid && test.stage == 2'd0 && test.group == GROUP_W'(q);
-      load_first[q] = test.active && test.valid && test.stage == 2'd1 && test.group == GROUP_W'(q);
+      logic target;
+      target = test.leg ? leg_load[q] : test.group == GROUP_W'(q);
+      inject[q] = test.active && test.valid && test.stage == 2'd0 && target;
+      load_first[q] = test.active && test.valid && test.stage == 2'd1 && target;
     end
   end
 
@@ -299,7 +398,7 @@ module sx_shift_network
       test_late_q <= test.active && test.valid && test.stage == 2'd2;
       for (int q = 0; q < GROUPS; q++) begin
         load_second_q[q] <= test.active && test.valid && test.stage == 2'd2 &&
-            test.group == GROUP_W'(q);
+            (test.leg ? leg_load[q] : test.group == GROUP_W'(q));
       end
     end
   end

@@ -20,6 +20,12 @@ module sx_shift_top
     input  logic        [               1:0]              test_stage,
     input  logic        [       SHIFT_W-1:0]              test_rotate,
     input  logic        [   GROUP_LANES-1:0][ POST_W-1:0] test_data,
+    input  logic                                          test_leg,
+    input  logic                                          test_leg_self,
+    input  logic        [       GROUP_W-1:0]              test_leg_source,
+    input  logic        [               3:0]              test_leg_level,
+    input  logic                                          test_leg_low,
+    input  logic                                          test_leg_far,
     output logic                                          lanes_valid,
     output logic        [         LANES-1:0][ POST_W-1:0] lanes_data
 );
@@ -46,11 +52,18 @@ module sx_shift_top
   assign test_if.stage                 = test_stage;
   assign test_if.rotate                = test_rotate;
   assign test_if.data                  = test_data;
+  assign test_if.leg                   = test_leg;
+  assign test_if.leg_self              = test_leg_self;
+  assign test_if.leg_source            = test_leg_source;
+  assign test_if.leg_level             = test_leg_level;
+  assign test_if.leg_low               = test_leg_low;
+  assign test_if.leg_far               = test_leg_far;
   assign lanes_valid                   = lanes_if.valid;
   assign lanes_data                    = lanes_if.data;
 
   // The node processors answer group tests, so nothing does here
   assign test_if.np_op                 = '0;
+  assign test_if.start                 = 1'b0;
   assign test_if.resp_valid            = 1'b0;
   assign test_if.resp_data             = '0;
   assign test_if.resp_flags            = '0;

@@ -28,6 +28,7 @@ module sx_online_test
   logic                      repair_update;
   logic                      repair_done;
   array_mode_e               mode;
+  logic                      half_high;
   group_mask_t               failed;
 
   sx_test_epochs u_epochs (
@@ -62,6 +63,8 @@ module sx_online_test
       .sweep_wanted(sweep_wanted),
       .sweep_hold  (sweep_hold),
       .failed      (failed),
+      .mode        (mode),
+      .half_high   (half_high),
       .sweep_start (sweep_start),
       .sweep_pass  (sweep_pass),
       .sweep_fail  (sweep_fail),
@@ -79,7 +82,8 @@ module sx_online_test
       .failed    (failed),
       .update    (repair_update),
       .done      (repair_done),
-      .mode      (mode)
+      .mode      (mode),
+      .half_high (half_high)
   );
 
   // Statistics

@@ -15,7 +15,8 @@ module sx_test_repair
 
     input  logic        update,
     output logic        done,
-    output array_mode_e mode
+    output array_mode_e mode,
+    output logic        half_high
 );
 
   localparam int COUNT_W = GROUP_W;
@@ -176,6 +177,7 @@ module sx_test_repair
   assign repair.mode                = mode_q;
   assign repair.group_enable        = enable_q;
   assign repair.half_high           = half_high_q;
+  assign half_high                  = half_high_q;
   assign repair.logical_to_physical = map_q;
   assign mode                       = mode_q;
 

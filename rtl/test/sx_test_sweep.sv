@@ -18,6 +18,8 @@ module sx_test_sweep
     input  logic                      sweep_wanted,
     input  logic                      sweep_hold,
     input  group_mask_t               failed,
+    input  array_mode_e               mode,
+    input  logic                      half_high,
     output logic                      sweep_start,
     output logic                      sweep_pass,
     output logic                      sweep_fail,
@@ -35,8 +37,19 @@ module sx_test_sweep
   localparam int CHUNKS = 8;
   localparam int CHUNK_W = SWEEP_MISR_W / CHUNKS;
   localparam int DATA_W = GROUP_LANES * POST_W;
+  localparam int LEG_LEVEL_W = 4;
+  localparam int LEG_OWN_LEVELS = 4;
+  localparam int LEG_LEVELS = SWEEP_LEG_TESTS / 4;
+  localparam int LEG_PAIRS = 2 * LEG_LEVELS;
+  localparam int PAIR_W = $clog2(LEG_PAIRS + 1);
+  localparam int LEG_BEAT_W = $clog2(SWEEP_LEG_BEATS);
+  localparam int LEVELS_PER_STAGE = SHIFT_W / SHIFT_STAGES;
+  localparam int SOURCE_W = GROUP_W + 2;
+  localparam int QUEUE_DEPTH = 8;
+  localparam int QUEUE_W = $clog2(QUEUE_DEPTH);
+  localparam logic [1:0] NP_OP_PASS = 2'd0;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     SWEEP_IDLE,
     SWEEP_PICK,
     SWEEP_REQUEST,
@@ -44,36 +57,98 @@ module sx_test_sweep
     SWEEP_DRIVE,
     SWEEP_COLLECT,
     SWEEP_COMPARE,
-    SWEEP_DECIDE
+    SWEEP_DECIDE,
+    SWEEP_PHASE,
+    SWEEP_STREAM,
+    SWEEP_DRAIN,
+    SWEEP_ARBITRATE
   } sweep_state_e;
 
-  sweep_state_e                    state;
-  logic         [     GROUP_W-1:0] group;
-  logic         [     TIMER_W-1:0] timer;
-  logic         [            31:0] cycles;
+  // A failing leg sub-test is followed by the other receiver of the same tap,
+  // or by the source alone when that receiver cannot be tested
+  typedef enum logic [1:0] {
+    ROLE_PRIMARY,
+    ROLE_PARTNER,
+    ROLE_SELF
+  } leg_role_e;
+
+  sweep_state_e                                   state;
+  logic         [      GROUP_W-1:0]               group;
+  logic         [      GROUP_W-1:0]               test_group;
+  logic         [      TIMER_W-1:0]               timer;
+  logic         [             31:0]               cycles;
 
   // Forced slots
-  logic         [            23:0] busy_count;
-  logic                            force_due;
-  logic                            now_pending;
+  logic         [             23:0]               busy_count;
+  logic                                           force_due;
+  logic                                           now_pending;
 
   // Array hand-over
-  logic                            request_q;
-  logic                            active_q;
-  logic                            granted;
+  logic                                           request_q;
+  logic                                           active_q;
+  logic                                           granted;
+  logic                                           leaving;
+  logic                                           yielding;
+  logic                                           near_done;
+  logic                                           far_done;
+  logic                                           resume_legs;
+
+  // Leg phases of the group under test: near legs, then far legs
+  logic                                           leg_q;
+  logic                                           streaming;
+  logic                                           far_phase;
+  leg_role_e                                      role;
+  logic         [      GROUP_W-1:0]               leg_source_q;
+  logic         [  LEG_LEVEL_W-1:0]               leg_level_q;
+  logic                                           leg_low_q;
+  logic                                           leg_far_q;
+  logic         [    LEG_PAIRS-1:0]               pair_usable;
+  logic         [    LEG_PAIRS-1:0][GROUP_W-1:0]  pair_source;
+  logic         [     SOURCE_W-1:0]               partner;
+  logic                                           partner_ok;
+  logic                                           charge;
+  logic         [      GROUP_W-1:0]               charge_group;
+
+  // Stream issue
+  logic         [       PAIR_W-1:0]               issue_pair;
+  logic         [   LEG_BEAT_W-1:0]               issue_beat;
+  logic                                           issue_now;
+  logic                                           issue_last;
+  logic         [  LEG_LEVEL_W-1:0]               issue_level;
+  logic                                           issue_low;
+
+  // Stream responses: pairs in flight, oldest at the head
+  logic         [  QUEUE_DEPTH-1:0][  PAIR_W-1:0] queue;
+  logic         [      QUEUE_W-1:0]               queue_head;
+  logic         [      QUEUE_W-1:0]               queue_tail;
+  logic         [        QUEUE_W:0]               queue_count;
+  logic         [   LEG_BEAT_W-1:0]               resp_beat;
+  logic         [       PAIR_W-1:0]               head_pair;
+  logic                                           resp_last;
+  logic         [ SWEEP_MISR_W-1:0]               stream_misr;
+  logic                                           check_q;
+  logic         [ SWEEP_MISR_W-1:0]               check_misr_q;
+  logic         [       PAIR_W-1:0]               check_pair_q;
+  logic                                           stream_fail_q;
+  logic         [       PAIR_W-1:0]               fail_pair_q;
 
   // Program fetch and drive
-  logic         [BEAT_INDEX_W-1:0] fetch_index;
-  logic         [SWEEP_BEAT_W-1:0] beat_q;
-  logic                            beat_valid_q;
+  logic         [ BEAT_INDEX_W-1:0]               fetch_index;
+  logic         [ BEAT_INDEX_W-1:0]               beats;
+  logic         [ SWEEP_BEAT_W-1:0]               beat_q;
+  logic                                           beat_valid_q;
+  logic         [  LEG_LEVEL_W-1:0]               beat_level_q;
+  logic                                           beat_low_q;
+  logic         [      GROUP_W-1:0]               beat_source_q;
 
   // Responses
-  logic         [SWEEP_MISR_W-1:0] misr_q;
-  logic         [SWEEP_RESP_W-1:0] response;
-  logic         [BEAT_INDEX_W-1:0] resp_count;
-  logic         [      CHUNKS-1:0] chunk_equal_q;
-  logic                            count_equal_q;
-  logic                            group_ok;
+  logic         [ SWEEP_MISR_W-1:0]               misr_q;
+  logic         [ SWEEP_RESP_W-1:0]               response;
+  logic         [ BEAT_INDEX_W-1:0]               resp_count;
+  logic         [ SWEEP_MISR_W-1:0]               signature;
+  logic         [       CHUNKS-1:0]               chunk_equal_q;
+  logic                                           count_equal_q;
+  logic                                           group_ok;
 
   assign granted = request_q && sweep.test_grant;
 
@@ -83,7 +158,7 @@ module sx_test_sweep
       busy_count <= '0;
       force_due  <= 1'b0;
     end else begin
-      if (state == SWEEP_DECIDE) begin
+      if (leaving) begin
         busy_count <= '0;
       end else if (!sweep.decoder_idle && busy_count != '1) begin
         busy_count <= busy_count + 1'b1;
@@ -108,62 +183,265 @@ module sx_test_sweep
   assign sweep_start = (state == SWEEP_IDLE) && !sweep_hold && !sweep_pass && !sweep_fail &&
       (sweep_wanted || now_pending || force_due);
 
-  // Walk the groups, one test per grant
+  // Leg sources of the group under test, one per level and side: 2^(k-4)
+  // groups away above level 3, one group below it, one further for a far leg.
+  // A leg is tested only when its source is in use: inside the array, not
+  // failed, and in half width in the active half, as the receiver is.
+  function automatic logic in_active_half(logic [SOURCE_W-1:0] candidate);
+    if (mode != MODE_HALF) return 1'b1;
+    return half_high ? candidate >= SOURCE_W'(HALF_HIGH_FIRST) :
+        candidate <= SOURCE_W'(HALF_LOW_LAST);
+  endfunction
+
+  function automatic logic usable(logic [SOURCE_W-1:0] candidate);
+    if (candidate[SOURCE_W-1] || candidate >= SOURCE_W'(GROUPS)) return 1'b0;
+    return !failed[candidate[GROUP_W-1:0]] && in_active_half(candidate);
+  endfunction
+
+  always_comb begin
+    for (int n = 0; n < LEG_PAIRS; n++) begin
+      logic [SOURCE_W-1:0] distance;
+      logic [SOURCE_W-1:0] source;
+      distance = SOURCE_W'(n / 2 >= LEG_OWN_LEVELS ? 1 << (n / 2 - LEG_OWN_LEVELS) : 1);
+      distance = distance + SOURCE_W'(far_phase);
+      source = (n % 2 == 1) ? SOURCE_W'(group) - distance : SOURCE_W'(group) + distance;
+      pair_source[n] = source[GROUP_W-1:0];
+      pair_usable[n] = usable(source) && in_active_half(SOURCE_W'(group));
+    end
+  end
+
+  // Find the other receiver of the failing sub-test's tap
+  always_comb begin
+    partner    = (leg_low_q ^ leg_far_q) ? SOURCE_W'(group) + 1'b1 : SOURCE_W'(group) - 1'b1;
+    partner_ok = usable(partner);
+  end
+
+  // Charge a failure: a column test to its group, a leg to the source when
+  // the second reader or the source's own path fails too, else to the receiver
+  assign charge = (state == SWEEP_DECIDE) && (leg_q ? role != ROLE_PRIMARY : !group_ok);
+  assign charge_group = (leg_q && !group_ok) ? leg_source_q : group;
+  // A grant that was not forced hands the array back between its column
+  // test and each leg phase when a loaded bank waits, so that a code block
+  // waits at most one part of a group test
+  assign yielding  = sweep.bank_waiting && !force_due;
+  assign near_done = (state == SWEEP_DRAIN) && queue_count == '0 && !check_q && !stream_fail_q &&
+      !far_phase;
+  assign far_done  = (state == SWEEP_DRAIN) && queue_count == '0 && !check_q && !stream_fail_q &&
+      far_phase;
+  assign leaving   = charge || far_done ||
+      (yielding && ((state == SWEEP_DECIDE && !leg_q && group_ok) || near_done));
+
+  // Issue the stream: every usable level and side of the phase, its beats
+  // back to back, the fields of each beat travelling with it
+  assign issue_level = LEG_LEVEL_W'(issue_pair >> 1);
+  assign issue_low   = issue_pair[0];
+  assign issue_now   = (state == SWEEP_STREAM) && (issue_pair < PAIR_W'(LEG_PAIRS)) &&
+      !stream_fail_q && pair_usable[issue_pair] && queue_count < (QUEUE_W + 1)'(QUEUE_DEPTH - 1);
+  assign issue_last  = issue_now && (issue_beat == LEG_BEAT_W'(SWEEP_LEG_BEATS - 1));
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state      <= SWEEP_IDLE;
-      group      <= '0;
-      timer      <= '0;
-      sweep_pass <= 1'b0;
-      sweep_fail <= 1'b0;
-      fail_group <= '0;
+      issue_pair <= '0;
+      issue_beat <= '0;
+    end else if (state != SWEEP_STREAM) begin
+      issue_pair <= '0;
+      issue_beat <= '0;
+    end else if (issue_pair < PAIR_W'(LEG_PAIRS) && !pair_usable[issue_pair]) begin
+      issue_pair <= issue_pair + 1'b1;
+    end else if (issue_now) begin
+      issue_beat <= issue_last ? '0 : issue_beat + 1'b1;
+      if (issue_last) issue_pair <= issue_pair + 1'b1;
+    end
+  end
+
+  // Queue the pairs in flight and compact each one's responses on its own
+  assign head_pair = queue[queue_head];
+  assign resp_last = streaming && lane_test.resp_valid &&
+      (resp_beat == LEG_BEAT_W'(SWEEP_LEG_BEATS - 1));
+  assign stream_misr = {(resp_beat == '0) ? '0 : misr_q[SWEEP_MISR_W-2:0], 1'b0} ^
+      ((resp_beat != '0 && misr_q[SWEEP_MISR_W-1]) ? SWEEP_MISR_POLY : '0) ^ response;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queue_head  <= '0;
+      queue_tail  <= '0;
+      queue_count <= '0;
+      resp_beat   <= '0;
+    end else if (state == SWEEP_SETTLE) begin
+      queue_head  <= '0;
+      queue_tail  <= '0;
+      queue_count <= '0;
+      resp_beat   <= '0;
+    end else begin
+      if (issue_last) begin
+        queue[queue_tail] <= issue_pair;
+        queue_tail        <= queue_tail + 1'b1;
+      end
+      if (streaming && lane_test.resp_valid) begin
+        resp_beat <= resp_last ? '0 : resp_beat + 1'b1;
+      end
+      if (resp_last) queue_head <= queue_head + 1'b1;
+      queue_count <= queue_count + (QUEUE_W + 1)'(issue_last) - (QUEUE_W + 1)'(resp_last);
+    end
+  end
+
+  // Check each pair one cycle after its last response; keep the first failure
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      check_q       <= 1'b0;
+      stream_fail_q <= 1'b0;
+      fail_pair_q   <= '0;
+    end else if (state == SWEEP_SETTLE) begin
+      check_q       <= 1'b0;
+      stream_fail_q <= 1'b0;
+    end else begin
+      check_q <= resp_last;
+      if (check_q && !stream_fail_q && check_misr_q !=
+          SWEEP_LEG_SIGNATURE[{LEG_LEVEL_W'(check_pair_q >> 1), check_pair_q[0], far_phase}]) begin
+        stream_fail_q <= 1'b1;
+        fail_pair_q   <= check_pair_q;
+      end
+      if (state == SWEEP_DRAIN && timer == TIMER_W'(RESP_TIMEOUT) && queue_count != '0 &&
+          !stream_fail_q) begin
+        stream_fail_q <= 1'b1;
+        fail_pair_q   <= head_pair;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    check_misr_q <= stream_misr;
+    check_pair_q <= head_pair;
+  end
+
+  // Walk the groups, one grant per group for its column test and legs
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state        <= SWEEP_IDLE;
+      group        <= '0;
+      test_group   <= '0;
+      timer        <= '0;
+      sweep_pass   <= 1'b0;
+      sweep_fail   <= 1'b0;
+      fail_group   <= '0;
+      leg_q        <= 1'b0;
+      streaming    <= 1'b0;
+      far_phase    <= 1'b0;
+      resume_legs  <= 1'b0;
+      role         <= ROLE_PRIMARY;
+      leg_source_q <= '0;
+      leg_level_q  <= '0;
+      leg_low_q    <= 1'b0;
+      leg_far_q    <= 1'b0;
     end else begin
       sweep_pass <= 1'b0;
       sweep_fail <= 1'b0;
       case (state)
         SWEEP_IDLE: begin
-          group <= '0;
+          group     <= '0;
+          leg_q     <= 1'b0;
+          streaming <= 1'b0;
           if (sweep_start) state <= SWEEP_PICK;
         end
         SWEEP_PICK: begin
+          leg_q       <= 1'b0;
+          streaming   <= 1'b0;
+          far_phase   <= 1'b0;
+          resume_legs <= 1'b0;
+          role      <= ROLE_PRIMARY;
           if (group == GROUP_W'(GROUPS)) begin
             sweep_pass <= 1'b1;
             state      <= SWEEP_IDLE;
           end else if (failed[group]) begin
             group <= group + 1'b1;
           end else begin
-            state <= SWEEP_REQUEST;
+            test_group <= group;
+            state      <= SWEEP_REQUEST;
           end
         end
         SWEEP_REQUEST: begin
           timer <= '0;
-          if (granted) state <= SWEEP_SETTLE;
+          if (granted) state <= resume_legs ? SWEEP_PHASE : SWEEP_SETTLE;
         end
         SWEEP_SETTLE: begin
           timer <= timer + 1'b1;
-          if (timer == TIMER_W'(SETTLE_CYCLES - 1)) state <= SWEEP_DRIVE;
+          if (timer == TIMER_W'(SETTLE_CYCLES - 1)) begin
+            state <= streaming ? SWEEP_STREAM : SWEEP_DRIVE;
+          end
         end
         SWEEP_DRIVE: begin
           timer <= '0;
-          if (fetch_index == BEAT_INDEX_W'(SWEEP_BEATS - 1)) state <= SWEEP_COLLECT;
+          if (fetch_index == beats - 1'b1) state <= SWEEP_COLLECT;
         end
         SWEEP_COLLECT: begin
           timer <= lane_test.resp_valid ? '0 : timer + 1'b1;
-          if (resp_count == BEAT_INDEX_W'(SWEEP_BEATS) || timer == TIMER_W'(RESP_TIMEOUT)) begin
+          if (resp_count == beats || timer == TIMER_W'(RESP_TIMEOUT)) begin
             state <= SWEEP_COMPARE;
           end
         end
         SWEEP_COMPARE: begin
           state <= SWEEP_DECIDE;
         end
-        default: begin
-          if (group_ok) begin
-            group <= group + 1'b1;
-            state <= SWEEP_PICK;
-          end else begin
+        SWEEP_DECIDE: begin
+          timer <= '0;
+          if (charge) begin
             sweep_fail <= 1'b1;
-            fail_group <= group;
+            fail_group <= charge_group;
             state      <= SWEEP_IDLE;
+          end else begin
+            // Column test passed: start the near legs, in a new grant if
+            // the array is handed back
+            far_phase   <= 1'b0;
+            resume_legs <= yielding;
+            state       <= yielding ? SWEEP_REQUEST : SWEEP_PHASE;
+          end
+        end
+        SWEEP_PHASE: begin
+          leg_q      <= 1'b1;
+          streaming  <= 1'b1;
+          leg_far_q  <= far_phase;
+          role       <= ROLE_PRIMARY;
+          test_group <= group;
+          timer      <= '0;
+          state      <= SWEEP_SETTLE;
+        end
+        SWEEP_STREAM: begin
+          timer <= '0;
+          if (issue_pair == PAIR_W'(LEG_PAIRS) || stream_fail_q) state <= SWEEP_DRAIN;
+        end
+        SWEEP_ARBITRATE: begin
+          timer <= '0;
+          if (partner_ok) begin
+            role       <= ROLE_PARTNER;
+            test_group <= partner[GROUP_W-1:0];
+            leg_far_q  <= !leg_far_q;
+          end else begin
+            role       <= ROLE_SELF;
+            test_group <= leg_source_q;
+          end
+          state <= SWEEP_SETTLE;
+        end
+        default: begin
+          // Drain the stream, then arbitrate a failure or take the next phase.
+          // A pair whose responses stop coming fails at the time-out.
+          timer <= lane_test.resp_valid ? '0 : timer + 1'b1;
+          if ((queue_count == '0 && !check_q) || timer == TIMER_W'(RESP_TIMEOUT + 1)) begin
+            timer     <= '0;
+            streaming <= 1'b0;
+            if (stream_fail_q) begin
+              leg_level_q  <= LEG_LEVEL_W'(fail_pair_q >> 1);
+              leg_low_q    <= fail_pair_q[0];
+              leg_source_q <= pair_source[fail_pair_q];
+              state        <= SWEEP_ARBITRATE;
+            end else if (!far_phase) begin
+              far_phase   <= 1'b1;
+              resume_legs <= yielding;
+              state       <= yielding ? SWEEP_REQUEST : SWEEP_PHASE;
+            end else begin
+              leg_q <= 1'b0;
+              group <= group + 1'b1;
+              state <= SWEEP_PICK;
+            end
           end
         end
       endcase
@@ -178,17 +456,19 @@ module sx_test_sweep
     end else begin
       if (state == SWEEP_REQUEST && !granted) begin
         request_q <= (sweep.decoder_idle && !sweep.bank_waiting) || force_due;
-      end else if (state == SWEEP_DECIDE || state == SWEEP_IDLE) begin
+      end else if (leaving || state == SWEEP_IDLE) begin
         request_q <= 1'b0;
       end
       active_q <= (state == SWEEP_REQUEST && granted) ||
-          (active_q && state != SWEEP_DECIDE && state != SWEEP_IDLE);
+          (active_q && !leaving && state != SWEEP_IDLE);
     end
   end
 
   assign sweep.test_request = request_q;
 
   // Fetch the stored beats
+  assign beats = leg_q ? BEAT_INDEX_W'(SWEEP_LEG_BEATS) : BEAT_INDEX_W'(SWEEP_BEATS);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fetch_index <= '0;
@@ -205,24 +485,58 @@ module sx_test_sweep
     if (!rst_n) begin
       beat_valid_q <= 1'b0;
     end else begin
-      beat_valid_q <= (state == SWEEP_DRIVE);
+      beat_valid_q <= (state == SWEEP_DRIVE) || issue_now;
     end
   end
 
+  // A leg beat enters at the stage that holds its level, with no rotation
+  function automatic logic [1:0] stage_of(logic [LEG_LEVEL_W-1:0] level);
+    if (level >= LEG_LEVEL_W'(2 * LEVELS_PER_STAGE)) return 2'd2;
+    if (level >= LEG_LEVEL_W'(LEVELS_PER_STAGE)) return 2'd1;
+    return 2'd0;
+  endfunction
+
   always_ff @(posedge clk) begin
-    if (state == SWEEP_DRIVE) beat_q <= SWEEP_PROGRAM[fetch_index];
+    if (issue_now) begin
+      beat_q                      <= '0;
+      beat_q[DATA_W-1:0]          <= SWEEP_LEG_VECTORS[issue_beat];
+      beat_q[DATA_W+SHIFT_W+:2]   <= NP_OP_PASS;
+      beat_q[DATA_W+SHIFT_W+2+:2] <= stage_of(issue_level);
+      beat_level_q                <= issue_level;
+      beat_low_q                  <= issue_low;
+      beat_source_q               <= pair_source[issue_pair];
+    end else if (state == SWEEP_DRIVE) begin
+      if (leg_q) begin
+        beat_q                      <= '0;
+        beat_q[DATA_W-1:0]          <= SWEEP_LEG_VECTORS[fetch_index[LEG_BEAT_W-1:0]];
+        beat_q[DATA_W+SHIFT_W+:2]   <= NP_OP_PASS;
+        beat_q[DATA_W+SHIFT_W+2+:2] <= stage_of(leg_level_q);
+      end else begin
+        beat_q <= SWEEP_PROGRAM[fetch_index];
+      end
+      beat_level_q  <= leg_level_q;
+      beat_low_q    <= leg_low_q;
+      beat_source_q <= leg_source_q;
+    end
   end
 
   // Drive the group under test
   assign lane_test.active = active_q;
-  assign lane_test.group = group;
+  assign lane_test.group = test_group;
   assign lane_test.valid = beat_valid_q;
   assign lane_test.data = beat_q[DATA_W-1:0];
   assign lane_test.rotate = beat_q[DATA_W+:SHIFT_W];
   assign lane_test.np_op = beat_q[DATA_W+SHIFT_W+:2];
   assign lane_test.stage = beat_q[DATA_W+SHIFT_W+2+:2];
+  assign lane_test.start = (state == SWEEP_SETTLE) && (timer == '0);
+  assign lane_test.leg = leg_q;
+  assign lane_test.leg_self = (role == ROLE_SELF);
+  assign lane_test.leg_source = beat_source_q;
+  assign lane_test.leg_level = beat_level_q;
+  assign lane_test.leg_low = beat_low_q;
+  assign lane_test.leg_far = leg_far_q;
 
-  // Compact the responses
+  // Compact the responses of the column test or of one arbitration sub-test
   assign response = {lane_test.resp_flags, lane_test.resp_data};
 
   always_ff @(posedge clk) begin
@@ -233,18 +547,28 @@ module sx_test_sweep
       misr_q     <= '0;
       resp_count <= '0;
     end else if (active_q && lane_test.resp_valid) begin
-      misr_q <= {misr_q[SWEEP_MISR_W-2:0], 1'b0} ^
+      misr_q <= streaming ? stream_misr : {misr_q[SWEEP_MISR_W-2:0], 1'b0} ^
           (misr_q[SWEEP_MISR_W-1] ? SWEEP_MISR_POLY : '0) ^ response;
       if (resp_count != '1) resp_count <= resp_count + 1'b1;
     end
   end
 
-  // Compare with the signature in two steps
+  // Compare with the signature of the sub-test in two steps
+  always_comb begin
+    if (!leg_q) begin
+      signature = SWEEP_SIGNATURE;
+    end else if (role == ROLE_SELF) begin
+      signature = SWEEP_LEG_SELF_SIGNATURE;
+    end else begin
+      signature = SWEEP_LEG_SIGNATURE[{leg_level_q, leg_low_q, leg_far_q}];
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int c = 0; c < CHUNKS; c++) begin
-      chunk_equal_q[c] <= misr_q[c*CHUNK_W+:CHUNK_W] == SWEEP_SIGNATURE[c*CHUNK_W+:CHUNK_W];
+      chunk_equal_q[c] <= misr_q[c*CHUNK_W+:CHUNK_W] == signature[c*CHUNK_W+:CHUNK_W];
     end
-    count_equal_q <= (resp_count == BEAT_INDEX_W'(SWEEP_BEATS));
+    count_equal_q <= (resp_count == beats);
   end
 
   assign group_ok = (&chunk_equal_q) && count_equal_q;

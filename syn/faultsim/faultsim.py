@@ -6,7 +6,14 @@
 # collapsed stuck-at fault is simulated in its own bit of kyupy's
 # bit-parallel logic simulator, all faults at once, cycle by cycle, and a
 # fault counts as detected when an output differs from the good machine in a
-# cycle of the group test, at a point where the good machine equals the RTL.
+# cycle of the group test, at a point where the good machine equals the RTL
+# and does not depend on the state from before the recording.
+#
+# kyupy evaluates a fanout only once all its branches are reached from an
+# output or a flip-flop, so a net with a dangling alias is never evaluated and
+# its readers see a stale value that changes with the hash seed. The netlist
+# is written with split buses (syn/faultsim/synth.ys), and any line that is
+# read but never evaluated fails the run.
 
 import argparse
 import collections
@@ -164,10 +171,54 @@ def main():
     observed = sum(observe for observe, _ in rows)
     print(f"faultsim: {len(rows)} cycles recorded, {observed} in the group test", flush=True)
 
+    inputs = [name for name in FIELDS if len(circuit.io_nodes[ports[name][0]].ins) == 0]
+    outputs = [name for name in FIELDS if name not in inputs]
+    field_index = {name: i for i, name in enumerate(FIELDS)}
+    s_index = {node: i for i, node in enumerate(circuit.s_nodes)}
+
+    # Find the output points that depend on the state from before the
+    # recording: a four-valued good machine from unknown flip-flops
+    print("faultsim: finding output points that depend on the initial state", flush=True)
+    known = {}
+    checker = LogicSim(circuit, sims=8, m=4)
+    checker.s[0, :, :, :] = 0
+    checker.s[0, checker.ppio_s_locs, 0, :] = 255
+    checker.s[0, checker.ppio_s_locs, 1, :] = 0
+    for cycle, (observe, values) in enumerate(rows):
+        for name in inputs:
+            value = values[field_index[name]]
+            for bit, io in enumerate(ports[name]):
+                level = 255 if (value >> bit) & 1 else 0
+                checker.s[0, s_index[circuit.io_nodes[io]], 0, :] = level
+                checker.s[0, s_index[circuit.io_nodes[io]], 1, :] = level
+        checker.s_to_c()
+        checker.c_prop()
+        checker.c_to_s()
+        if observe:
+            for name in outputs:
+                for bit, io in enumerate(ports[name]):
+                    planes = checker.s[1, s_index[circuit.io_nodes[io]], :2, 0] & 1
+                    known[(cycle, name, bit)] = bool(planes[0] == planes[1])
+        checker.s_ppo_to_ppi()
+
     # One simulation bit per collapsed fault, bit 0 is the good machine
     sims = len(classes) + 1
+    other = sims
     simulator = LogicSim(circuit, sims=sims, m=2)
     nbytes = simulator.c.shape[-1]
+
+    # Every line that feeds logic must be evaluated
+    evaluated = set(int(line) for line in simulator.ops[:, 1])
+    stale = [line for line in circuit.lines
+             if line.index not in evaluated and line.index not in clock and line.reader is not None
+             and "DFF" not in line.reader.kind.upper()
+             and (line.reader.kind != "__fork__" or any(o is not None for o in line.reader.outs))]
+    if stale:
+        for line in stale[:10]:
+            print(f"faultsim: line {line.index} from {line.driver.kind} {line.driver.name} "
+                  f"to {line.reader.kind} {line.reader.name} is never evaluated")
+        print(f"FAIL faultsim {len(stale)} lines of the netlist are never evaluated by kyupy")
+        return 1
     masks = {}
     for number, members in enumerate(classes):
         line, value = members[0]
@@ -180,11 +231,6 @@ def main():
         if entry is not None:
             values &= ~entry[0]
             values |= entry[1]
-
-    inputs = [name for name in FIELDS if len(circuit.io_nodes[ports[name][0]].ins) == 0]
-    outputs = [name for name in FIELDS if name not in inputs]
-    field_index = {name: i for i, name in enumerate(FIELDS)}
-    s_index = {node: i for i, node in enumerate(circuit.s_nodes)}
 
     # Leg inputs that never carry data in the group test
     idle_legs = []
@@ -204,14 +250,15 @@ def main():
                 if line.reader.kind == "__fork__":
                     pending.append(line.reader)
 
-    detected_any = np.zeros(sims, dtype=bool)
-    detected_response = np.zeros(sims, dtype=bool)
+    detected_any = np.zeros(other, dtype=bool)
+    detected_response = np.zeros(other, dtype=bool)
     good_mismatch = collections.Counter()
     good_points = collections.Counter()
     mismatch_cycles = collections.defaultdict(list)
     all_ones = np.full(nbytes, 255, np.uint8)
     zeros = np.zeros(nbytes, np.uint8)
     simulator.s[0, :, 0, :] = 0
+    unknown_points = collections.Counter()
     for cycle, (observe, values) in enumerate(rows):
         for name in inputs:
             value = values[field_index[name]]
@@ -226,6 +273,9 @@ def main():
                 for bit, io in enumerate(ports[name]):
                     got = simulator.s[1, s_index[circuit.io_nodes[io]], 0, :]
                     bits = np.unpackbits(got, bitorder="little")[:sims].astype(bool)
+                    if not known[(cycle, name, bit)]:
+                        unknown_points[name] += 1
+                        continue
                     good_points[name] += 1
                     if bits[0] != bool((recorded >> bit) & 1):
                         good_mismatch[name] += 1
@@ -248,8 +298,9 @@ def main():
         cycles = mismatch_cycles[name]
         where = f", differs from cycle {cycles[0]} to {cycles[-1]}" if cycles else ""
         print(f"faultsim: {name}: good machine equals the RTL in "
-              f"{good_points[name] - good_mismatch[name]} of {good_points[name]} bit-cycles{where}")
-    if good_mismatch.get("out_data", 0) or total_mismatch * 2 > total_points:
+              f"{good_points[name] - good_mismatch[name]} of {good_points[name]} bit-cycles{where}, "
+              f"{unknown_points[name]} bit-cycles depend on the state before the recording")
+    if total_mismatch:
         print("FAIL faultsim the gate netlist does not reproduce the recorded RTL outputs")
         return 1
 

@@ -420,9 +420,18 @@ module sx_online_tb;
   // ---------------------------------------------------------------------------
   // Array test response from the stored model
 
+  localparam int LEG_BEATS = sx_sweep_pkg::SWEEP_LEG_BEATS;
+  localparam int LEG_TESTS = sx_sweep_pkg::SWEEP_LEG_TESTS;
+  localparam int LEG_DATA_W = GROUP_LANES * POST_W;
+
   logic [BEAT_W-1:0] beats_rom[BEATS];
   logic [RESP_W-1:0] resp_rom[BEATS];
+  logic [RESP_W-1:0] leg_resp_rom[(LEG_TESTS+1)*LEG_BEATS];
+  logic [LEG_DATA_W-1:0] leg_vector_rom[LEG_BEATS];
   int beat_count;
+  bit sub_open;
+  bit sub_leg;
+  int sub_group;
   logic [RESP_LAG-1:0] resp_valid_pipe;
   logic [RESP_W-1:0] resp_pipe[RESP_LAG];
   logic test_active_q;
@@ -432,37 +441,100 @@ module sx_online_tb;
     if (!$value$plusargs("vectors=%s", path)) $fatal(1, "no +vectors");
     $readmemh({path, "/beats.hex"}, beats_rom);
     $readmemh({path, "/responses.hex"}, resp_rom);
+    $readmemh({path, "/leg_responses.hex"}, leg_resp_rom);
+    $readmemh({path, "/leg_vectors.hex"}, leg_vector_rom);
   end
+
+  // Leg faults of the array model, one of each kind at most. A stem fault of
+  // a source tap fails every reader of that tap but not the source's own
+  // path, a path fault fails the source's self test too, and a branch fault
+  // fails one receiver's leg of one kind only.
+  int stem_group, stem_level, stem_low;
+  int path_group, path_level;
+  int branch_group, branch_level, branch_low, branch_far;
+  int leg_subtests;
+
+  function automatic bit leg_fault_hit();
+    if (!test_bus.leg) return 0;
+    if (!test_bus.leg_self && int'(test_bus.leg_source) == stem_group &&
+        int'(test_bus.leg_level) == stem_level && int'(test_bus.leg_low) == stem_low)
+      return 1;
+    if (int'(test_bus.leg_source) == path_group && int'(test_bus.leg_level) == path_level)
+      return 1;
+    if (!test_bus.leg_self && int'(test_bus.group) == branch_group &&
+        int'(test_bus.leg_level) == branch_level && int'(test_bus.leg_low) == branch_low &&
+        int'(test_bus.leg_far) == branch_far)
+      return 1;
+    return 0;
+  endfunction
+
+  // Close a sub-test: a column test has the whole program, a leg sub-test four beats
+  task automatic close_subtest();
+    if (!sub_open) return;
+    sub_open = 0;
+    if (sub_leg && beat_count % LEG_BEATS != 0) begin
+      fail($sformatf("leg stream of group %0d with %0d beats", sub_group, beat_count));
+    end
+    if (!sub_leg && beat_count != BEATS && !broken[sub_group]) begin
+      fail($sformatf("group test of %0d beats", beat_count));
+    end
+  endtask
 
   always @(posedge clk) begin
     if (!rst_n) begin
       resp_valid_pipe <= '0;
       test_active_q   <= 1'b0;
-      beat_count      <= 0;
+      beat_count = 0;
+      sub_open = 0;
     end else begin
       logic [RESP_W-1:0] answer;
       test_active_q <= test_bus.active;
-      if (test_bus.active && !test_active_q) beat_count <= 0;
       if (test_bus.active && !sweep_bus.test_grant) fail("group test without the grant");
+      if (test_bus.active && test_bus.start) begin
+        close_subtest();
+        sub_open = 1;
+        sub_leg = test_bus.leg;
+        sub_group = int'(test_bus.group);
+        beat_count = 0;
+      end
       if (!test_bus.active && test_active_q) begin
         group_tests++;
-        if (beat_count != BEATS && !broken[test_bus.group]) begin
-          fail($sformatf("group test of %0d beats", beat_count));
-        end
+        close_subtest();
       end
       answer = 'x;
-      if (test_bus.active && test_bus.valid) begin
+      if (test_bus.active && test_bus.valid && !sub_open) fail("beat outside a sub-test");
+      if (test_bus.active && test_bus.valid && test_bus.leg) begin
+        logic [BEAT_W-1:0] want;
+        logic [BEAT_W-1:0] got;
+        int id;
+        int stage;
+        stage = test_bus.leg_level >= 6 ? 2 : (test_bus.leg_level >= 3 ? 1 : 0);
+        // Beats of a sub-test come in program order, back to back in a stream
+        want = '0;
+        want[LEG_DATA_W-1:0] = leg_vector_rom[beat_count%LEG_BEATS];
+        want[BEAT_W-1-:2] = 2'(stage);
+        got = {test_bus.stage, test_bus.np_op, test_bus.rotate, test_bus.data};
+        if (got !== want) fail($sformatf("leg beat %0d differs from the leg program", beat_count));
+        if (int'(test_bus.leg_source) == int'(test_bus.group) && !test_bus.leg_self)
+          fail("leg sub-test with its receiver as source");
+        if (beat_count % LEG_BEATS == 0) leg_subtests++;
+        id = test_bus.leg_self ? LEG_TESTS :
+            4 * int'(test_bus.leg_level) + 2 * int'(test_bus.leg_low) + int'(test_bus.leg_far);
+        answer = leg_resp_rom[id*LEG_BEATS+beat_count%LEG_BEATS];
+        if (leg_fault_hit() && beat_count % LEG_BEATS == 1) answer[21] = ~answer[21];
+        beat_count = beat_count + 1;
+      end else if (test_bus.active && test_bus.valid) begin
         logic [BEAT_W-1:0] want;
         logic [BEAT_W-1:0] got;
         int k;
-        k = (test_bus.active && !test_active_q) ? 0 : beat_count;
-        want = beats_rom[k];
+        k = beat_count;
+        want = beats_rom[k%BEATS];
         got = {test_bus.stage, test_bus.np_op, test_bus.rotate, test_bus.data};
         if (got !== want) fail($sformatf("group test beat %0d differs from the program", k));
-        answer = resp_rom[k];
+        answer = resp_rom[k%BEATS];
         // A broken group flips one response bit
         if (broken[test_bus.group] && k == 40) answer[37] = ~answer[37];
-        beat_count <= k + 1;
+        beat_count = k + 1;
       end
       resp_valid_pipe <= {resp_valid_pipe[RESP_LAG-2:0], test_bus.active && test_bus.valid};
       resp_pipe[0] <= answer;
@@ -691,6 +763,16 @@ module sx_online_tb;
       broken[g] = 0;
       failed_expect[g] = 0;
     end
+    stem_group = -1;
+    stem_level = -1;
+    stem_low = -1;
+    path_group = -1;
+    path_level = -1;
+    branch_group = -1;
+    branch_level = -1;
+    branch_low = -1;
+    branch_far = -1;
+    leg_subtests = 0;
     epochs_opened = 0;
     next_commit = 0;
     next_commit_message = 0;
@@ -975,6 +1057,59 @@ module sx_online_tb;
     finish_case();
   endtask
 
+  // Leg faults: each charges exactly one group and later sweeps pass
+  task automatic run_leg_case(int expect_group);
+    failed_expect[expect_group] = 1;
+    cfg_bus.sweep_now = 1'b1;
+    @(posedge clk);
+    cfg_bus.sweep_now = 1'b0;
+    wait_repair(200000);
+    push_jobs(5);
+    settle(400000);
+    if (leg_subtests == 0) fail("no leg sub-test ran");
+    $display("[%0d] %s: %0d leg sub-tests", cycle, case_name, leg_subtests);
+    finish_case();
+  endtask
+
+  task automatic case_legs();
+    // Stem of a level-4 low tap: receivers 10 near and 11 far both fail
+    reset_case("leg_stem_level4_low");
+    stem_group = 9;
+    stem_level = 4;
+    stem_low = 1;
+    run_leg_case(9);
+
+    // Stem of a level-7 high tap: receivers 1 near and 0 far both fail
+    reset_case("leg_stem_level7_high");
+    stem_group = 9;
+    stem_level = 7;
+    stem_low = 0;
+    run_leg_case(9);
+
+    // One receiver's branch: its partner passes
+    reset_case("leg_branch_receiver");
+    branch_group = 10;
+    branch_level = 4;
+    branch_low = 1;
+    branch_far = 0;
+    run_leg_case(10);
+
+    // Source path with no partner (receiver 0 reads group 8 at level 7): the
+    // self test of the source fails too
+    reset_case("leg_path_no_partner");
+    path_group = 8;
+    path_level = 7;
+    run_leg_case(8);
+
+    // Stem with no partner: the source's own path passes, the receiver is
+    // charged and no reader of the stem is left
+    reset_case("leg_stem_no_partner");
+    stem_group = 8;
+    stem_level = 7;
+    stem_low = 0;
+    run_leg_case(0);
+  endtask
+
   task automatic case_idle_failure();
     reset_case("failure_with_no_epoch");
     cfg_bus.sweep_now = 1'b1;
@@ -1040,6 +1175,7 @@ module sx_online_tb;
     case_repair();
     case_half_low();
     case_idle_failure();
+    case_legs();
     case_sweep_time();
     case_start_busy();
     $display("online: %0d passed, %0d failed", passed_cases, failed_cases);

@@ -20,6 +20,7 @@ POST_MASK = (1 << 10) - 1
 
 MODE_FULL = 0
 MODE_HALF = 1
+FAULT_GROUP = 6
 
 # Config word layout, shared with sx_shift_tb.sv
 FIELDS = (
@@ -41,6 +42,12 @@ FIELDS = (
     ("fault", 2),
     ("reset", 1),
     ("expect", 1),
+    ("test_leg", 1),
+    ("test_leg_self", 1),
+    ("test_leg_source", 5),
+    ("test_leg_level", 4),
+    ("test_leg_low", 1),
+    ("test_leg_far", 1),
 )
 CONFIG_BITS = 256
 SETTLE = 4
@@ -245,6 +252,52 @@ class Writer:
         self.idle(config)
         self.idle(dict(config, test_active=0))
 
+    def leg_test(self, name, group, far, pairs, fault=0):
+        """Leg sub-tests of one receiver, streamed: each (level, low) pair
+        takes a vector and its complement from its source group."""
+        index = self.case(name)
+        mapping = repair_map(set(), MODE_FULL, False)
+        config = {
+            "mode": MODE_FULL,
+            "group_enable": (1 << GROUPS) - 1,
+            "logical_to_physical": sum(g << (5 * i) for i, g in enumerate(mapping)),
+            "zc": 384,
+            "case": index,
+            "test_active": 1,
+            "test_group": group,
+            "test_leg": 1,
+            "test_leg_far": far,
+            "fault": fault,
+        }
+        self.idle(config)
+        for level, low in pairs:
+            distance = (1 << (level - 4) if level >= 4 else 1) + far
+            source = group - distance if low else group + distance
+            if not 0 <= source < GROUPS:
+                continue
+            vector = self.rng.integers(-512, 512, GROUP_LANES)
+            for value in (vector, -vector - 1):
+                if level >= 4:
+                    wanted = value.copy()
+                    if fault and source == FAULT_GROUP and level >= LEVELS_PER_STAGE:
+                        wanted = np.full(GROUP_LANES, -1)
+                else:
+                    step = 1 << level
+                    lanes = np.arange(GROUP_LANES)
+                    wanted = value[(lanes - step) % GROUP_LANES] if low else value[(lanes + step) % GROUP_LANES]
+                    if fault and source == FAULT_GROUP and level >= LEVELS_PER_STAGE:
+                        crossing = (lanes < step) if low else (lanes >= GROUP_LANES - step)
+                        wanted = np.where(crossing, -1, wanted)
+                data = self.noise()
+                data[:GROUP_LANES] = value
+                expected = np.zeros(LANES, dtype=np.int64)
+                expected[GROUP_LANES * group : GROUP_LANES * (group + 1)] = wanted
+                self.beat(dict(config, test_valid=1, test_stage=level // LEVELS_PER_STAGE,
+                               test_leg_level=level, test_leg_low=low, test_leg_source=source,
+                               check=1), data, expected, (1 << LANES) - 1)
+        self.idle(config)
+        self.idle(dict(config, test_active=0, test_leg=0))
+
     def write(self, folder):
         folder.mkdir(parents=True, exist_ok=True)
         with open(folder / "config.hex", "w") as config, open(folder / "data.hex", "w") as data, \
@@ -300,6 +353,15 @@ def build(rng):
     for group in (0, 6, 12, 24):
         for stage in (0, 1, 2):
             writer.group_test(f"test_g{group}_stage{stage}", {6}, MODE_FULL, False, group, stage, 12)
+
+    # Leg sub-tests streamed through one receiver, every level and side,
+    # near and far, and a stuck source column seen through its legs
+    every = [(level, low) for level in range(9) for low in (0, 1)]
+    writer.leg_test("leg_near_g10", 10, 0, every)
+    writer.leg_test("leg_far_g10", 10, 1, every)
+    writer.leg_test("leg_near_g0_high", 0, 0, [(level, 0) for level in range(9)])
+    writer.leg_test("leg_far_g24_low", 24, 1, [(level, 1) for level in range(9)])
+    writer.leg_test("leg_fault_source_g6", 5, 0, [(4, 0), (3, 0), (5, 0), (4, 0)], fault=1)
 
     return writer
 

@@ -10,6 +10,12 @@ module sx_shift_tb;
   localparam int FAULT_GROUP = 6;
 
   typedef struct packed {
+    logic                                   test_leg_far;
+    logic                                   test_leg_low;
+    logic [3:0]                             test_leg_level;
+    logic [GROUP_W-1:0]                     test_leg_source;
+    logic                                   test_leg_self;
+    logic                                   test_leg;
     logic                                   expect_valid;
     logic                                   reset;
     logic [1:0]                             fault;
@@ -114,6 +120,7 @@ module sx_shift_tb;
       shift_if.valid <= 1'b0;
       test_if.active <= 1'b0;
       test_if.valid  <= 1'b0;
+      test_if.leg    <= 1'b0;
       dut_reset_q    <= 1'b0;
     end else begin
       beat = current;
@@ -133,6 +140,13 @@ module sx_shift_tb;
       test_if.stage                 <= beat.test_stage;
       test_if.rotate                <= beat.test_rotate;
       test_if.np_op                 <= '0;
+      test_if.start                 <= 1'b0;
+      test_if.leg                   <= beat.test_leg;
+      test_if.leg_self              <= beat.test_leg_self;
+      test_if.leg_source            <= beat.test_leg_source;
+      test_if.leg_level             <= beat.test_leg_level;
+      test_if.leg_low               <= beat.test_leg_low;
+      test_if.leg_far               <= beat.test_leg_far;
       bank_if.rd_data               <= data;
       for (int i = 0; i < GROUP_LANES; i++) begin
         test_if.data[i] <= data[i*POST_W+:POST_W];
