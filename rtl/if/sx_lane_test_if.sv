@@ -1,5 +1,8 @@
 // Stored-vector group test access to the shift network and array
 
+// Tells testbench monitors that the lane test carries leg sub-tests
+`define SX_LANE_TEST_LEG
+
 interface sx_lane_test_if
   import sx_pkg::*;
 ();
@@ -18,6 +21,9 @@ interface sx_lane_test_if
 
   // Sub-test of a grant. A leg sub-test drives one level of the group under
   // test from the source group's columns, or tests the source's own path.
+  // start marks the first response window of each sub-test, and the leg
+  // fields name the sub-test whose responses follow it. The beat fields
+  // come with each beat and steer the network.
   logic                                start;
   logic                                leg;
   logic                                leg_self;
@@ -25,6 +31,9 @@ interface sx_lane_test_if
   logic [LEG_LEVEL_W-1:0]              leg_level;
   logic                                leg_low;
   logic                                leg_far;
+  logic [GROUP_W-1:0]                  beat_source;
+  logic [LEG_LEVEL_W-1:0]              beat_level;
+  logic                                beat_low;
 
   // Response of the group under test
   logic                                resp_valid;
@@ -46,6 +55,9 @@ interface sx_lane_test_if
       output leg_level,
       output leg_low,
       output leg_far,
+      output beat_source,
+      output beat_level,
+      output beat_low,
       input resp_valid,
       input resp_data,
       input resp_flags
@@ -66,6 +78,9 @@ interface sx_lane_test_if
       input leg_level,
       input leg_low,
       input leg_far,
+      input beat_source,
+      input beat_level,
+      input beat_low,
       output resp_valid,
       output resp_data,
       output resp_flags

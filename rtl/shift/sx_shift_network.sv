@@ -340,8 +340,8 @@ module sx_shift_network
   // test of a source has no receiver and leaves every select at zero.
   assign beat_leg[0]      = test.active && test.valid && test.leg;
   assign beat_receiver[0] = !test.leg_self;
-  assign beat_level[0]    = test.leg_level;
-  assign beat_low[0]      = test.leg_low;
+  assign beat_level[0]    = test.beat_level;
+  assign beat_low[0]      = test.beat_low;
   assign beat_group[0]    = test.group;
 
   always_ff @(posedge clk) begin
@@ -374,9 +374,9 @@ module sx_shift_network
   always_comb begin
     for (int q = 0; q < GROUPS; q++) begin
       leg_receiver[q] = leg_q && !leg_self_q && leg_group_q == GROUP_W'(q);
-      leg_load[q] = test.leg && (test.leg_source == GROUP_W'(q) ||
+      leg_load[q] = test.leg && (test.beat_source == GROUP_W'(q) ||
           (!test.leg_self && test.group == GROUP_W'(q) &&
-           test.leg_level < LEG_LEVEL_W'(LEG_OWN_LEVELS)));
+           test.beat_level < LEG_LEVEL_W'(LEG_OWN_LEVELS)));
     end
   end
 

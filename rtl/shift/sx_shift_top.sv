@@ -54,6 +54,9 @@ module sx_shift_top
   assign test_if.data                  = test_data;
   assign test_if.leg                   = test_leg;
   assign test_if.leg_self              = test_leg_self;
+  assign test_if.beat_source           = test_leg_source;
+  assign test_if.beat_level            = test_leg_level;
+  assign test_if.beat_low              = test_leg_low;
   assign test_if.leg_source            = test_leg_source;
   assign test_if.leg_level             = test_leg_level;
   assign test_if.leg_low               = test_leg_low;

@@ -58,7 +58,6 @@ module sx_test_sweep
     SWEEP_COLLECT,
     SWEEP_COMPARE,
     SWEEP_DECIDE,
-    SWEEP_PHASE,
     SWEEP_STREAM,
     SWEEP_DRAIN,
     SWEEP_ARBITRATE
@@ -89,9 +88,13 @@ module sx_test_sweep
   logic                                           granted;
   logic                                           leaving;
   logic                                           yielding;
+  logic                                           column_pass;
   logic                                           near_done;
   logic                                           far_done;
-  logic                                           resume_legs;
+  logic                                           start_phase;
+  logic                                           next_far;
+  logic                                           group_done;
+  logic                                           phase_first_q;
 
   // Leg phases of the group under test: near legs, then far legs
   logic                                           leg_q;
@@ -103,7 +106,11 @@ module sx_test_sweep
   logic                                           leg_low_q;
   logic                                           leg_far_q;
   logic         [    LEG_PAIRS-1:0]               pair_usable;
+  logic         [    LEG_PAIRS-1:0]               near_usable;
+  logic         [    LEG_PAIRS-1:0]               far_usable;
   logic         [    LEG_PAIRS-1:0][GROUP_W-1:0]  pair_source;
+  logic         [       PAIR_W-1:0]               next_pair;
+  logic         [       PAIR_W-1:0]               named_pair;
   logic         [     SOURCE_W-1:0]               partner;
   logic                                           partner_ok;
   logic                                           charge;
@@ -130,6 +137,8 @@ module sx_test_sweep
   logic         [ SWEEP_MISR_W-1:0]               check_misr_q;
   logic         [       PAIR_W-1:0]               check_pair_q;
   logic                                           stream_fail_q;
+  logic                                           check_fail;
+  logic                                           stream_start;
   logic         [       PAIR_W-1:0]               fail_pair_q;
 
   // Program fetch and drive
@@ -201,12 +210,23 @@ module sx_test_sweep
   always_comb begin
     for (int n = 0; n < LEG_PAIRS; n++) begin
       logic [SOURCE_W-1:0] distance;
-      logic [SOURCE_W-1:0] source;
+      logic [SOURCE_W-1:0] near_source;
+      logic [SOURCE_W-1:0] far_source;
       distance = SOURCE_W'(n / 2 >= LEG_OWN_LEVELS ? 1 << (n / 2 - LEG_OWN_LEVELS) : 1);
-      distance = distance + SOURCE_W'(far_phase);
-      source = (n % 2 == 1) ? SOURCE_W'(group) - distance : SOURCE_W'(group) + distance;
-      pair_source[n] = source[GROUP_W-1:0];
-      pair_usable[n] = usable(source) && in_active_half(SOURCE_W'(group));
+      near_source = (n % 2 == 1) ? SOURCE_W'(group) - distance : SOURCE_W'(group) + distance;
+      far_source = (n % 2 == 1) ? near_source - 1'b1 : near_source + 1'b1;
+      near_usable[n] = usable(near_source) && in_active_half(SOURCE_W'(group));
+      far_usable[n] = usable(far_source) && in_active_half(SOURCE_W'(group));
+      pair_source[n] = far_phase ? far_source[GROUP_W-1:0] : near_source[GROUP_W-1:0];
+    end
+    pair_usable = far_phase ? far_usable : near_usable;
+  end
+
+  // Find the next pair the stream will issue
+  always_comb begin
+    next_pair = PAIR_W'(LEG_PAIRS);
+    for (int n = LEG_PAIRS - 1; n >= 0; n--) begin
+      if (pair_usable[n] && PAIR_W'(n) >= issue_pair) next_pair = PAIR_W'(n);
     end
   end
 
@@ -223,13 +243,20 @@ module sx_test_sweep
   // A grant that was not forced hands the array back between its column
   // test and each leg phase when a loaded bank waits, so that a code block
   // waits at most one part of a group test
-  assign yielding  = sweep.bank_waiting && !force_due;
-  assign near_done = (state == SWEEP_DRAIN) && queue_count == '0 && !check_q && !stream_fail_q &&
+  assign yielding    = sweep.bank_waiting && !force_due;
+  assign column_pass = (state == SWEEP_DECIDE) && !leg_q && group_ok;
+  assign near_done   = (state == SWEEP_DRAIN) && queue_count == '0 && !check_q && !stream_fail_q &&
       !far_phase;
-  assign far_done  = (state == SWEEP_DRAIN) && queue_count == '0 && !check_q && !stream_fail_q &&
+  assign far_done    = (state == SWEEP_DRAIN) && queue_count == '0 && !check_q && !stream_fail_q &&
       far_phase;
-  assign leaving   = charge || far_done ||
-      (yielding && ((state == SWEEP_DECIDE && !leg_q && group_ok) || near_done));
+
+  // Start the next phase that has a usable pair, or end the group
+  assign next_far    = !(column_pass && near_usable != '0);
+  assign start_phase = (column_pass && (near_usable != '0 || far_usable != '0)) ||
+      (near_done && far_usable != '0);
+  assign group_done  = (column_pass && near_usable == '0 && far_usable == '0) ||
+      (near_done && far_usable == '0) || far_done;
+  assign leaving     = charge || group_done || (start_phase && yielding);
 
   // Issue the stream: every usable level and side of the phase, its beats
   // back to back, the fields of each beat travelling with it
@@ -296,8 +323,7 @@ module sx_test_sweep
       stream_fail_q <= 1'b0;
     end else begin
       check_q <= resp_last;
-      if (check_q && !stream_fail_q && check_misr_q !=
-          SWEEP_LEG_SIGNATURE[{LEG_LEVEL_W'(check_pair_q >> 1), check_pair_q[0], far_phase}]) begin
+      if (check_fail) begin
         stream_fail_q <= 1'b1;
         fail_pair_q   <= check_pair_q;
       end
@@ -314,6 +340,25 @@ module sx_test_sweep
     check_pair_q <= head_pair;
   end
 
+  assign check_fail = check_q && !stream_fail_q && check_misr_q !=
+      SWEEP_LEG_SIGNATURE[{LEG_LEVEL_W'(check_pair_q >> 1), check_pair_q[0], far_phase}];
+
+  // Mark the first response of each streamed pair. After a failure the
+  // responses still in flight stay in the failing pair's window.
+  assign stream_start = streaming && lane_test.resp_valid && resp_beat == '0 && !stream_fail_q &&
+      !check_fail && !phase_first_q;
+
+  // The settle cycle opens the window of a phase's first pair
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      phase_first_q <= 1'b0;
+    end else if (state == SWEEP_SETTLE && timer == '0) begin
+      phase_first_q <= streaming;
+    end else if (streaming && lane_test.resp_valid) begin
+      phase_first_q <= 1'b0;
+    end
+  end
+
   // Walk the groups, one grant per group for its column test and legs
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -327,7 +372,6 @@ module sx_test_sweep
       leg_q        <= 1'b0;
       streaming    <= 1'b0;
       far_phase    <= 1'b0;
-      resume_legs  <= 1'b0;
       role         <= ROLE_PRIMARY;
       leg_source_q <= '0;
       leg_level_q  <= '0;
@@ -344,10 +388,9 @@ module sx_test_sweep
           if (sweep_start) state <= SWEEP_PICK;
         end
         SWEEP_PICK: begin
-          leg_q       <= 1'b0;
-          streaming   <= 1'b0;
-          far_phase   <= 1'b0;
-          resume_legs <= 1'b0;
+          leg_q     <= 1'b0;
+          streaming <= 1'b0;
+          far_phase <= 1'b0;
           role      <= ROLE_PRIMARY;
           if (group == GROUP_W'(GROUPS)) begin
             sweep_pass <= 1'b1;
@@ -361,7 +404,7 @@ module sx_test_sweep
         end
         SWEEP_REQUEST: begin
           timer <= '0;
-          if (granted) state <= resume_legs ? SWEEP_PHASE : SWEEP_SETTLE;
+          if (granted) state <= SWEEP_SETTLE;
         end
         SWEEP_SETTLE: begin
           timer <= timer + 1'b1;
@@ -388,22 +431,20 @@ module sx_test_sweep
             sweep_fail <= 1'b1;
             fail_group <= charge_group;
             state      <= SWEEP_IDLE;
+          end else if (group_done) begin
+            group <= group + 1'b1;
+            state <= SWEEP_PICK;
           end else begin
-            // Column test passed: start the near legs, in a new grant if
-            // the array is handed back
-            far_phase   <= 1'b0;
-            resume_legs <= yielding;
-            state       <= yielding ? SWEEP_REQUEST : SWEEP_PHASE;
+            // Column test passed: start the legs, in a new grant if the
+            // array is handed back
+            far_phase  <= next_far;
+            leg_q      <= 1'b1;
+            streaming  <= 1'b1;
+            leg_far_q  <= next_far;
+            role       <= ROLE_PRIMARY;
+            test_group <= group;
+            state      <= yielding ? SWEEP_REQUEST : SWEEP_SETTLE;
           end
-        end
-        SWEEP_PHASE: begin
-          leg_q      <= 1'b1;
-          streaming  <= 1'b1;
-          leg_far_q  <= far_phase;
-          role       <= ROLE_PRIMARY;
-          test_group <= group;
-          timer      <= '0;
-          state      <= SWEEP_SETTLE;
         end
         SWEEP_STREAM: begin
           timer <= '0;
@@ -433,10 +474,11 @@ module sx_test_sweep
               leg_low_q    <= fail_pair_q[0];
               leg_source_q <= pair_source[fail_pair_q];
               state        <= SWEEP_ARBITRATE;
-            end else if (!far_phase) begin
-              far_phase   <= 1'b1;
-              resume_legs <= yielding;
-              state       <= yielding ? SWEEP_REQUEST : SWEEP_PHASE;
+            end else if (start_phase) begin
+              far_phase <= 1'b1;
+              leg_far_q <= 1'b1;
+              streaming <= 1'b1;
+              state     <= yielding ? SWEEP_REQUEST : SWEEP_SETTLE;
             end else begin
               leg_q <= 1'b0;
               group <= group + 1'b1;
@@ -528,13 +570,28 @@ module sx_test_sweep
   assign lane_test.rotate = beat_q[DATA_W+:SHIFT_W];
   assign lane_test.np_op = beat_q[DATA_W+SHIFT_W+:2];
   assign lane_test.stage = beat_q[DATA_W+SHIFT_W+2+:2];
-  assign lane_test.start = (state == SWEEP_SETTLE) && (timer == '0);
+  assign lane_test.start = ((state == SWEEP_SETTLE) && (timer == '0)) || stream_start;
   assign lane_test.leg = leg_q;
   assign lane_test.leg_self = (role == ROLE_SELF);
-  assign lane_test.leg_source = beat_source_q;
-  assign lane_test.leg_level = beat_level_q;
-  assign lane_test.leg_low = beat_low_q;
   assign lane_test.leg_far = leg_far_q;
+  assign lane_test.beat_source = beat_source_q;
+  assign lane_test.beat_level = beat_level_q;
+  assign lane_test.beat_low = beat_low_q;
+
+  // Name the sub-test whose responses come next: the oldest pair in flight
+  // in a stream, else the one being driven
+  always_comb begin
+    named_pair = (queue_count != '0) ? head_pair : next_pair;
+    if (streaming) begin
+      lane_test.leg_source = pair_source[named_pair];
+      lane_test.leg_level  = LEG_LEVEL_W'(named_pair >> 1);
+      lane_test.leg_low    = named_pair[0];
+    end else begin
+      lane_test.leg_source = leg_source_q;
+      lane_test.leg_level  = leg_level_q;
+      lane_test.leg_low    = leg_low_q;
+    end
+  end
 
   // Compact the responses of the column test or of one arbitration sub-test
   assign response = {lane_test.resp_flags, lane_test.resp_data};

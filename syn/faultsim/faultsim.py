@@ -177,28 +177,30 @@ def main():
     s_index = {node: i for i, node in enumerate(circuit.s_nodes)}
 
     # Find the output points that depend on the state from before the
-    # recording: a four-valued good machine from unknown flip-flops
+    # recording: good machines from 64 random flip-flop states must agree.
+    # A four-valued run from unknown state is too pessimistic here, because
+    # the mapped logic reconverges and keeps X where the value is known.
     print("faultsim: finding output points that depend on the initial state", flush=True)
     known = {}
-    checker = LogicSim(circuit, sims=8, m=4)
-    checker.s[0, :, :, :] = 0
-    checker.s[0, checker.ppio_s_locs, 0, :] = 255
-    checker.s[0, checker.ppio_s_locs, 1, :] = 0
+    starts = 64
+    checker = LogicSim(circuit, sims=starts, m=2)
+    random_state = np.random.default_rng(1)
+    checker.s[0, :, 0, :] = 0
+    checker.s[0, checker.ppio_s_locs, 0, :] = random_state.integers(
+        0, 256, (len(checker.ppio_s_locs), starts // 8), dtype=np.uint8)
     for cycle, (observe, values) in enumerate(rows):
         for name in inputs:
             value = values[field_index[name]]
             for bit, io in enumerate(ports[name]):
-                level = 255 if (value >> bit) & 1 else 0
-                checker.s[0, s_index[circuit.io_nodes[io]], 0, :] = level
-                checker.s[0, s_index[circuit.io_nodes[io]], 1, :] = level
+                checker.s[0, s_index[circuit.io_nodes[io]], 0, :] = 255 if (value >> bit) & 1 else 0
         checker.s_to_c()
         checker.c_prop()
         checker.c_to_s()
         if observe:
             for name in outputs:
                 for bit, io in enumerate(ports[name]):
-                    planes = checker.s[1, s_index[circuit.io_nodes[io]], :2, 0] & 1
-                    known[(cycle, name, bit)] = bool(planes[0] == planes[1])
+                    got = checker.s[1, s_index[circuit.io_nodes[io]], 0, :]
+                    known[(cycle, name, bit)] = bool(np.all(got == 0) or np.all(got == 255))
         checker.s_ppo_to_ppi()
 
     # One simulation bit per collapsed fault, bit 0 is the good machine

@@ -430,6 +430,7 @@ module sx_online_tb;
   logic [LEG_DATA_W-1:0] leg_vector_rom[LEG_BEATS];
   int beat_count;
   bit sub_open;
+  int leg_beat;
   bit sub_leg;
   int sub_group;
   logic [RESP_LAG-1:0] resp_valid_pipe;
@@ -456,13 +457,13 @@ module sx_online_tb;
 
   function automatic bit leg_fault_hit();
     if (!test_bus.leg) return 0;
-    if (!test_bus.leg_self && int'(test_bus.leg_source) == stem_group &&
-        int'(test_bus.leg_level) == stem_level && int'(test_bus.leg_low) == stem_low)
+    if (!test_bus.leg_self && int'(test_bus.beat_source) == stem_group &&
+        int'(test_bus.beat_level) == stem_level && int'(test_bus.beat_low) == stem_low)
       return 1;
-    if (int'(test_bus.leg_source) == path_group && int'(test_bus.leg_level) == path_level)
+    if (int'(test_bus.beat_source) == path_group && int'(test_bus.beat_level) == path_level)
       return 1;
     if (!test_bus.leg_self && int'(test_bus.group) == branch_group &&
-        int'(test_bus.leg_level) == branch_level && int'(test_bus.leg_low) == branch_low &&
+        int'(test_bus.beat_level) == branch_level && int'(test_bus.beat_low) == branch_low &&
         int'(test_bus.leg_far) == branch_far)
       return 1;
     return 0;
@@ -472,9 +473,6 @@ module sx_online_tb;
   task automatic close_subtest();
     if (!sub_open) return;
     sub_open = 0;
-    if (sub_leg && beat_count % LEG_BEATS != 0) begin
-      fail($sformatf("leg stream of group %0d with %0d beats", sub_group, beat_count));
-    end
     if (!sub_leg && beat_count != BEATS && !broken[sub_group]) begin
       fail($sformatf("group test of %0d beats", beat_count));
     end
@@ -490,6 +488,7 @@ module sx_online_tb;
       logic [RESP_W-1:0] answer;
       test_active_q <= test_bus.active;
       if (test_bus.active && !sweep_bus.test_grant) fail("group test without the grant");
+      if (test_bus.active && !test_active_q) leg_beat = 0;
       if (test_bus.active && test_bus.start) begin
         close_subtest();
         sub_open = 1;
@@ -508,21 +507,21 @@ module sx_online_tb;
         logic [BEAT_W-1:0] got;
         int id;
         int stage;
-        stage = test_bus.leg_level >= 6 ? 2 : (test_bus.leg_level >= 3 ? 1 : 0);
+        stage = test_bus.beat_level >= 6 ? 2 : (test_bus.beat_level >= 3 ? 1 : 0);
         // Beats of a sub-test come in program order, back to back in a stream
         want = '0;
-        want[LEG_DATA_W-1:0] = leg_vector_rom[beat_count%LEG_BEATS];
+        want[LEG_DATA_W-1:0] = leg_vector_rom[leg_beat];
         want[BEAT_W-1-:2] = 2'(stage);
         got = {test_bus.stage, test_bus.np_op, test_bus.rotate, test_bus.data};
         if (got !== want) fail($sformatf("leg beat %0d differs from the leg program", beat_count));
-        if (int'(test_bus.leg_source) == int'(test_bus.group) && !test_bus.leg_self)
+        if (int'(test_bus.beat_source) == int'(test_bus.group) && !test_bus.leg_self)
           fail("leg sub-test with its receiver as source");
-        if (beat_count % LEG_BEATS == 0) leg_subtests++;
+        if (leg_beat == 0) leg_subtests++;
         id = test_bus.leg_self ? LEG_TESTS :
-            4 * int'(test_bus.leg_level) + 2 * int'(test_bus.leg_low) + int'(test_bus.leg_far);
-        answer = leg_resp_rom[id*LEG_BEATS+beat_count%LEG_BEATS];
-        if (leg_fault_hit() && beat_count % LEG_BEATS == 1) answer[21] = ~answer[21];
-        beat_count = beat_count + 1;
+            4 * int'(test_bus.beat_level) + 2 * int'(test_bus.beat_low) + int'(test_bus.leg_far);
+        answer = leg_resp_rom[id*LEG_BEATS+leg_beat];
+        if (leg_fault_hit() && leg_beat == 1) answer[21] = ~answer[21];
+        leg_beat = (leg_beat + 1) % LEG_BEATS;
       end else if (test_bus.active && test_bus.valid) begin
         logic [BEAT_W-1:0] want;
         logic [BEAT_W-1:0] got;

@@ -146,6 +146,9 @@ module sx_shift_tb;
       test_if.leg_source            <= beat.test_leg_source;
       test_if.leg_level             <= beat.test_leg_level;
       test_if.leg_low               <= beat.test_leg_low;
+      test_if.beat_source           <= beat.test_leg_source;
+      test_if.beat_level            <= beat.test_leg_level;
+      test_if.beat_low              <= beat.test_leg_low;
       test_if.leg_far               <= beat.test_leg_far;
       bank_if.rd_data               <= data;
       for (int i = 0; i < GROUP_LANES; i++) begin
