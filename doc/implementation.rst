@@ -473,6 +473,131 @@ placed, for example a larger ``MACRO_PLACE_HALO`` together with the matching
 halo of the macro power grid, or a larger displacement limit for detailed
 placement. Neither has been tried.
 
+Online test access
+------------------
+
+A group test reaches the lanes of one group through the shift network and
+returns the node processors' results to the sweep engine, which compacts
+them in a MISR and compares it with a stored signature. It has two parts,
+both run in the grant of the group under test.
+
+The column test loads the stored program of ``rtl/gen/sx_sweep_pkg.sv``
+(96 beats) into the stage registers of the group, with every source from
+another group at zero, so no other group's columns lie in its path. It
+covers the group's columns, levels, merge and node processors.
+
+The leg test then drives the shift network's cross-group legs, with the
+group as receiver. For every level and side whose source is in use, the
+source group loads a vector and then its complement at the stage of that
+level, and the receiver selects that level alone. Below level 4 the receiver
+loads the vector too, because its own lanes are sources there. The near legs
+run as one stream and the far legs as another, with each beat's level, side
+and source carried down the stages with it, so a pair takes two cycles. Each
+pair has its own signature. A leg is skipped when its source is outside the
+array, failed, or outside the active half in half width.
+
+A failing pair is arbitrated before a group is charged:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Second sub-test
+     - Result
+     - Charged
+   * - the other reader of the same tap (receiver R - 1 or R + 1, other kind)
+     - fails
+     - source
+   * - the other reader of the same tap
+     - passes
+     - receiver
+   * - self test of the source (no other reader in use)
+     - fails
+     - source
+   * - self test of the source
+     - passes
+     - receiver
+
+A grant that was not forced hands the array back after the column test and
+after the near legs when a loaded bank waits, so a code block waits for at
+most one part of a group test.
+
+The bank write path of a lane is not yet covered. A write and read-back of
+the group's responses through a reserved row of the bank is planned once the
+store's timing change is in.
+
+Cost
+~~~~
+
+The leg test adds no data path to the lane slices. The shift network gains
+per group a decode of the leg selects, loads and class overrides, and three
+registers of beat fields, and the sweep engine the stream, its queue of
+pairs in flight and 36 leg signatures of 176 bits. These were counted in the
+RTL only; the units have not been synthesized since.
+
+``make test-online`` measured a group test grant at 190 to 201 cycles with
+its legs, against about 105 without, and a sweep of an idle decoder at
+5,143 cycles against 2,851.
+
+Fault simulation
+~~~~~~~~~~~~~~~~
+
+``make faultsim`` (outside CI) measures the test quality of one lane and
+its shifter slice, lane 9 of group 5, with kyupy. It records the ports of
+the slice and of the node-processor lane in a top-level run of the zc192
+case, from 48 cycles before the group's first group test to 48 cycles after
+it, synthesizes ``syn/faultsim/sx_faultsim_lane.sv`` to simple gates, and
+simulates every collapsed stuck-at fault against the recorded inputs. A fault
+counts as detected when an output of the wrapper differs from the good
+machine at a point where the good machine equals the recorded RTL and does
+not depend on the flip-flop state from before the recording (64 good
+machines from random states agree there). The leg inputs are driven as the
+recorded group test drives them.
+
+Note that kyupy evaluates a fanout only once all its branches are reached
+from an output or a flip-flop. A net with a dangling alias in the netlist
+(``assign`` to an unused bus bit) is then never evaluated, and its readers
+see a stale value that changes with the Python hash seed. This made the
+earlier good machine differ from the RTL at the lane's outputs. The netlist
+is now written with split buses, and the run fails when a line that feeds
+logic is never evaluated.
+
+The figures below were measured by ``make faultsim`` on lane 9 of group 5,
+9,348 collapsed stuck-at faults, with the group test as built (column test
+and legs, 250 cycles of it recorded). The good machine equals the RTL at
+every point it observes. The row "before the leg test" is the same flow on
+the column test alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Observed at
+     - Before the leg test
+     - With the leg test
+   * - every output of the lane and slice
+     - 60.89 %
+     - 68.76 %
+   * - every output, leg bits with no data left out
+     - 63.10 % (164 bits)
+     - 69.36 % (40 bits)
+   * - the lane's result and flag only
+     - 34.82 %
+     - 34.82 %
+
+The slice's output and the lane's column input are separate ports of the
+wrapper, and the column comes from the recording, so a shifter fault counts
+when it reaches the slice's output, and the last row counts faults of the
+node-processor lane only. The target is 95 %, so it is missed. The 40 leg bits left without data are
+the low legs at levels 7 and 8, whose sources lie below group 0 for group 5,
+and which are never selected in use. The lane's check-state outputs
+(``store_state``, ``parity``) depend in every recorded cycle on the state
+from before the recording, so they are never observed. Most of the
+undetected faults lie in the node-processor lane: its state flip-flops (806
+with their fanouts), the slot selects of its check-state store, and the
+logic behind them. Reaching 95 % needs a program that writes every check
+state slot from a known state and reads it back into the response, and a
+recording window that starts from a known state of the lane. Neither was
+done.
+
 Not run
 -------
 
