@@ -561,27 +561,43 @@ earlier good machine differ from the RTL at the lane's outputs. The netlist
 is now written with split buses, and the run fails when a line that feeds
 logic is never evaluated.
 
-The figures below were measured by ``make faultsim`` on lane 9 of group 5,
-9,348 collapsed stuck-at faults, with the group test as built (column test
-and legs, 250 cycles of it recorded). The good machine equals the RTL at
-every point it observes. The row "before the leg test" is the same flow on
-the column test alone.
+The figures below were measured by ``make faultsim`` on lane 9 of group 5.
+The first two columns are on the node-processor lane before its last change
+on main (9,348 collapsed faults), without and with the leg test, and the
+last is on the lane as merged (7,788 collapsed faults), with the leg test
+(250 cycles of the group test recorded). The good machine equals the RTL at
+every point it observes.
 
 .. list-table::
    :header-rows: 1
 
    * - Observed at
-     - Before the leg test
+     - Column test only
      - With the leg test
+     - With the leg test, lane as merged
    * - every output of the lane and slice
      - 60.89 %
      - 68.76 %
+     - 69.44 %
    * - every output, leg bits with no data left out
      - 63.10 % (164 bits)
      - 69.36 % (40 bits)
+     - 70.16 % (40 bits)
    * - the lane's result and flag only
      - 34.82 %
      - 34.82 %
+     - 29.94 %
+
+The 40 leg bits left without data are the low legs at levels 7 and 8, whose
+sources lie below group 0 for group 5, and which are never selected in use.
+The lane's check-state outputs (``store_state``, ``parity``) depend in every
+recorded cycle on the state from before the recording, so they are never
+observed. Most of the undetected faults lie in the node-processor lane: its
+state flip-flops (794 with their fanouts on the merged lane), the slot
+selects of its check-state store, and the logic behind them. Reaching 95 %
+needs a program that writes every check-state slot from a known state and
+reads it back into the response, and a recording window that starts from a
+known state of the lane. Neither was done.
 
 The slice's output and the lane's column input are separate ports of the
 wrapper, and the column comes from the recording, so a shifter fault counts
