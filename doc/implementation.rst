@@ -602,17 +602,7 @@ known state of the lane. Neither was done.
 The slice's output and the lane's column input are separate ports of the
 wrapper, and the column comes from the recording, so a shifter fault counts
 when it reaches the slice's output, and the last row counts faults of the
-node-processor lane only. The target is 95 %, so it is missed. The 40 leg bits left without data are
-the low legs at levels 7 and 8, whose sources lie below group 0 for group 5,
-and which are never selected in use. The lane's check-state outputs
-(``store_state``, ``parity``) depend in every recorded cycle on the state
-from before the recording, so they are never observed. Most of the
-undetected faults lie in the node-processor lane: its state flip-flops (806
-with their fanouts), the slot selects of its check-state store, and the
-logic behind them. Reaching 95 % needs a program that writes every check
-state slot from a known state and reads it back into the response, and a
-recording window that starts from a known state of the lane. Neither was
-done.
+node-processor lane only. The target is 95 %, so it is missed.
 
 Not run
 -------
