@@ -522,8 +522,9 @@ after the near legs when a loaded bank waits, so a code block waits for at
 most one part of a group test.
 
 The bank write path of a lane is not yet covered. A write and read-back of
-the group's responses through a reserved row of the bank is planned once the
-store's timing change is in.
+the group's responses through a reserved row of the bank needs a test write
+from the node-processor array and the reserved row in the store, and neither
+is built.
 
 Cost
 ~~~~
