@@ -503,8 +503,10 @@ decision of a position is 1 when P < 0.
 Layer order. The order of the rows in an iteration comes from the generated
 table ``rtl/gen/sx_layer_order.json`` (the same content as the decoder's ROM).
 For the active rows 0 to n - 1 the table gives order_n. For an active set with
-gaps, n is the highest active row plus one, and the decoder walks order_n and
-skips the inactive rows. Because a row reads a column only after every
+gaps (an inactive row below the highest active row), n is the highest active
+row plus one, and the decoder walks the gapped order of n (bgN_gapped in the
+table) where the table has one, and order_n otherwise, skipping the inactive
+rows. Because a row reads a column only after every
 earlier write to that column, the decoded values depend on the layer order
 alone.
 

@@ -11,6 +11,7 @@ module sx_iter_mon
     input logic              iteration_decision,
     input logic              iteration_zero,
     input logic [ITER_W-1:0] iteration_index,
+    input logic [ITER_W-1:0] iteration_decision_index,
     input decode_cb_t        loaded_cb,
     input logic              loaded_valid,
     input logic              loaded_ready,
@@ -123,7 +124,7 @@ module sx_iter_mon
       end
       if (active && iteration_decision) begin
         decision_cycle.push_back(now);
-        decision_index.push_back(int'(iteration_index));
+        decision_index.push_back(int'(iteration_decision_index));
       end
 
       // Readout time, from each check request to its response

@@ -8,6 +8,7 @@ bind sx_layer_seq sx_iter_mon u_iter_mon (
     .iteration_decision (iteration_decision),
     .iteration_zero     (iteration_zero),
     .iteration_index    (iteration_index),
+    .iteration_decision_index(iteration_decision_index),
     .loaded_cb          (bank.loaded_cb),
     .loaded_valid       (bank.loaded_valid),
     .loaded_ready       (bank.loaded_ready),

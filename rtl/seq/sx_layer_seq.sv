@@ -120,6 +120,7 @@ module sx_layer_seq
   logic                                                iteration_decision;
   logic                                                iteration_zero;
   logic             [                      ITER_W-1:0] iteration_index;
+  logic             [                      ITER_W-1:0] iteration_decision_index;
   /* verilator lint_on UNUSEDSIGNAL */
   logic             [                      ITER_W-1:0] started;
 
@@ -195,6 +196,7 @@ module sx_layer_seq
   assign iteration_decision = iteration_end || pass_end;
   assign iteration_zero = pass_end ? !(read_only_failed || np.parity_fail) : !iteration_fail;
   assign iteration_index = iteration_start ? started : iterations;
+  assign iteration_decision_index = iterations;
 
   // Run the code block
   always_ff @(posedge clk) begin

@@ -53,7 +53,9 @@ module sx_layer_seq_chk
     input logic                         decoder_busy,
     // Iteration probe
     input logic                         iteration_start,
-    input logic                         iteration_decision
+    input logic                         iteration_decision,
+    input logic       [     ITER_W-1:0] iteration_index,
+    input logic       [     ITER_W-1:0] iteration_decision_index
 );
 
   logic [      OWED-1:0][1:0] owed_slot;
@@ -206,10 +208,10 @@ module sx_layer_seq_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       decoder_idle |-> !rd_en && !p2_valid && !req_valid && !finish_valid);
 
-  // The probe index names one pass a cycle, so a pass never starts in the
-  // cycle another is decided
-  a_probe_apart :
-  assert property (@(posedge clk) disable iff (!rst_n) !(iteration_start && iteration_decision));
+  // A pass may start in the cycle the one before it is decided
+  a_probe_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      iteration_start && iteration_decision |-> iteration_decision_index <= iteration_index);
 
   a_probe_in_run :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -267,5 +269,7 @@ bind sx_layer_seq sx_layer_seq_chk #(
     .test_request      (sweep.test_request),
     .decoder_busy      (cfg.decoder_busy),
     .iteration_start   (iteration_start),
-    .iteration_decision(iteration_decision)
+    .iteration_decision(iteration_decision),
+    .iteration_index   (iteration_index),
+    .iteration_decision_index(iteration_decision_index)
 );

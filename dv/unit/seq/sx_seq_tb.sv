@@ -328,7 +328,7 @@ module sx_seq_tb;
         $fdisplay(trace, "%0d IS %0d %0d", cycle, dut.iteration_read_only, dut.iteration_index);
       end
       if (dut.iteration_decision) begin
-        $fdisplay(trace, "%0d ID %0d %0d", cycle, dut.iteration_zero, dut.iteration_index);
+        $fdisplay(trace, "%0d ID %0d %0d", cycle, dut.iteration_zero, dut.iteration_decision_index);
       end
       if (sweep_if.decoder_idle != last_idle) begin
         $fdisplay(trace, "%0d I %0d", cycle, sweep_if.decoder_idle);
