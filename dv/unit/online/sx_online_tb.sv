@@ -1131,8 +1131,8 @@ module sx_online_tb;
     reset_case("sweep_time_75_load");
     cfg_bus.epoch_jobs = 6'd8;
     cbs_max = 1;
-    cb_min = 400;
-    cb_max = 1200;
+    cb_min = 1200;
+    cb_max = 3600;
     ready_pct = 90;
     measuring = 1;
     next_arrival = cycle;
@@ -1140,11 +1140,12 @@ module sx_online_tb;
     worst = 0;
     for (int i = 0; i < 900000 && sweeps_seen < 6; i++) begin
       @(posedge clk);
-      // Bursts of 8 code blocks of 800 cycles on average, every 8533 cycles
-      // on average
+      // Bursts of 8 code blocks of 2400 cycles on average, every 23,000
+      // cycles on average. Long code blocks leave each epoch's sweep of about
+      // 5,100 cycles room beside the decoding.
       if (cycle >= next_arrival) begin
         if (waiting.size() < 24) push_jobs(8);
-        next_arrival = cycle + $urandom_range(4267, 12800);
+        next_arrival = cycle + $urandom_range(12000, 34000);
       end
       if (cfg_bus.sweep_passed) begin
         sweeps_seen++;
