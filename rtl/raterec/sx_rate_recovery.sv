@@ -50,6 +50,7 @@ module sx_rate_recovery
   logic                         reaches;
   logic                         fill_buffer;
   ibuf_mask_t                   buffer_busy;
+  rank_maps_t                   rank_map;
   piece_t                       piece;
 
   // Hand-over
@@ -160,8 +161,9 @@ module sx_rate_recovery
   assign new_cb     = first && (head_row == '0);
   assign issue      = head_valid && ctx_valid[use_ptr] && (!new_cb || !buffer_busy[fill_buffer]);
 
-  // Cut the run at the filler start or the wrap. The step past the piece is
-  // formed from n_left in parallel with the compare, to keep the loop short.
+  // Cut the run at the wrap. The buffer is kept by rank, so the filler
+  // positions never split a run. The step past the piece is formed from
+  // n_left in parallel with the compare, to keep the loop short.
   assign last_piece = (cur.room >= pos_t'(n_left));
   assign reaches    = (cur.room <= pos_t'(n_left));
   assign take       = reaches ? RUN_COUNT_W'(cur.room) : n_left;
@@ -170,13 +172,9 @@ module sx_rate_recovery
     if (!reaches) begin
       next.pos  = cur.pos + pos_t'(n_left);
       next.room = cur.room - pos_t'(n_left);
-      next.high = cur.high;
-    end else if (cur.high) begin
-      next.pos  = '0;
-      next.room = active.lim_low;
-      next.high = 1'b0;
     end else begin
-      next = active.jump_low;
+      next.pos  = '0;
+      next.room = active.ncb_eff;
     end
   end
 
@@ -207,6 +205,13 @@ module sx_rate_recovery
     end
   end
 
+  // Keep the rank map of each buffer for the combiner's reads
+  always_ff @(posedge clk) begin
+    if (issue && new_cb) begin
+      rank_map[fill_buffer] <= active.map;
+    end
+  end
+
   always_comb begin
     piece.buffer = fill_buffer;
     piece.pos    = cur.pos;
@@ -222,6 +227,7 @@ module sx_rate_recovery
       .rst_n         (rst_n),
       .piece_valid   (issue),
       .piece         (piece),
+      .rank_map      (rank_map),
       .done_valid    (done_valid),
       .done          (done),
       .rd_en         (ibuf.rd_en),

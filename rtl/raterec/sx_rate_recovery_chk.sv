@@ -25,7 +25,6 @@ module sx_rate_recovery_chk
     input logic                     write_buffer,
     input logic                     last_piece,
     input logic                     at_limit,
-    input logic                     from_high,
     input logic                     add_valid,
     input logic    [IBUF_BANKS-1:0] from_write,
     input logic    [IBUF_BANKS-1:0] from_written
@@ -86,11 +85,8 @@ module sx_rate_recovery_chk
   c_run_split :
   cover property (@(posedge clk) disable iff (!rst_n) piece_valid && !last_piece);
 
-  c_limit_from_low :
-  cover property (@(posedge clk) disable iff (!rst_n) piece_valid && at_limit && !from_high);
-
-  c_wrap_from_high :
-  cover property (@(posedge clk) disable iff (!rst_n) piece_valid && at_limit && from_high);
+  c_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n) piece_valid && at_limit);
 
   c_forward_write :
   cover property (@(posedge clk) disable iff (!rst_n) add_valid && (from_write != '0));
@@ -122,7 +118,6 @@ bind sx_rate_recovery sx_rate_recovery_chk u_sx_rate_recovery_chk (
     .write_buffer   (u_accum.w_buffer),
     .last_piece     (last_piece),
     .at_limit       (reaches),
-    .from_high      (cur.high),
     .add_valid      (u_accum.c_valid),
     .from_write     (u_accum.c_from_w),
     .from_written   (u_accum.c_from_w2)

@@ -8,6 +8,7 @@ module sx_raterec_accum
     input  logic                     rst_n,
     input  logic                     piece_valid,
     input  piece_t                   piece,
+    input  rank_maps_t               rank_map,
     output logic                     done_valid,
     output full_t                    done,
     input  logic                     rd_en,
@@ -19,6 +20,10 @@ module sx_raterec_accum
 );
 
   localparam int IBUF_BANK_WORDS = IBUF_WORDS / IBUF_BANKS;
+  localparam int LANE_LIMIT_W = LANE_SEL_W + 1;
+
+  // Rank words as seen by the combiner's reads; -1 stands for no word
+  typedef logic signed [IBUF_ADDR_W:0] rank_word_t;
 
   // Read stage
   logic                                           x_valid;
@@ -69,10 +74,26 @@ module sx_raterec_accum
   logic        [IBUF_BUFFERS-1:0][IBUF_BANKS-1:0] ram_wr_en;
 
   // Combiner read
+  rank_map_t                                      p_map;
+  pos_t                                           p_pos;
+  logic                                           p_shifted;
+  logic signed [           NCB_W:0]               p_base;
+  rank_word_t                                     p_lower;
+  rank_word_t                                     p_upper;
+  bank_addr_t  [  IBUF_BANKS-1:0]                 p_addr;
   logic                                           q_valid;
   logic                                           q_buffer;
-  logic                                           q_bank;
-  logic                                           q_written;
+  logic                                           q_lower_bank;
+  logic        [             1:0]                 q_written;
+  logic                                           q_shifted;
+  logic        [  LANE_SEL_W-1:0]                 q_rotate;
+  logic        [LANE_LIMIT_W-1:0]                 q_ncb_limit;
+  logic        [LANE_LIMIT_W-1:0]                 q_fill_from;
+  logic        [LANE_LIMIT_W-1:0]                 q_fill_to;
+  word_t                                          q_lower;
+  word_t                                          q_upper;
+  word_t                                          q_window;
+  word_t                                          q_data;
 
   // Register the piece
   always_ff @(posedge clk) begin
@@ -226,14 +247,27 @@ module sx_raterec_accum
     end
   end
 
+  // Map the combiner's position word onto one or two rank words. A word with
+  // positions past the filler reads shift ranks lower, so it straddles two
+  // rank words, one in each bank.
+  assign p_map     = rank_map[rd_buffer];
+  assign p_pos     = pos_t'({rd_word, LANE_SEL_W'(0)});
+  assign p_shifted = (p_map.shift != '0) &&
+      ((p_pos + pos_t'(SB_POS_PER_BEAT - 1)) >= p_map.fill_end);
+  assign p_base    = (NCB_W + 1)'(p_pos) - (p_shifted ? (NCB_W + 1)'(p_map.shift) : '0);
+  assign p_lower   = rank_word_t'(p_base >>> LANE_SEL_W);
+  assign p_upper   = p_lower + 1'b1;
+  assign p_addr[1] = bank_addr_t'(p_lower >>> 1);
+  assign p_addr[0] = bank_addr_t'((p_lower >>> 1) + rank_word_t'(p_lower[0]));
+
   // Share each read port between accumulation and the combiner
   always_comb begin
     for (int buffer = 0; buffer < IBUF_BUFFERS; buffer++) begin
       for (int bank = 0; bank < IBUF_BANKS; bank++) begin
         logic combiner;
-        combiner = rd_en && (rd_buffer == 1'(buffer)) && (rd_word[0] == 1'(bank));
+        combiner = rd_en && (rd_buffer == 1'(buffer));
         ram_rd_en[buffer][bank] = combiner || (x_en[bank] && (x.buffer == 1'(buffer)));
-        ram_rd_addr[buffer][bank] = combiner ? rd_word[IBUF_ADDR_W-1:1] : x_addr[bank];
+        ram_rd_addr[buffer][bank] = combiner ? p_addr[bank] : x_addr[bank];
         ram_wr_en[buffer][bank] = w_valid && w_en[bank] && (w_buffer == 1'(buffer));
       end
     end
@@ -256,7 +290,26 @@ module sx_raterec_accum
     end
   end
 
-  // Return combiner reads two cycles later, unwritten words as zero
+  // Lane limits within the position word
+  function automatic logic [LANE_LIMIT_W-1:0] lane_limit(pos_t bound, pos_t start);
+    if (bound <= start) begin
+      return '0;
+    end
+    if (bound - start >= pos_t'(SB_POS_PER_BEAT)) begin
+      return LANE_LIMIT_W'(SB_POS_PER_BEAT);
+    end
+    return LANE_LIMIT_W'(bound - start);
+  endfunction
+
+  // Look up the valid flags of both rank words; a word outside the buffer
+  // was never written
+  function automatic logic word_written(logic buffer, rank_word_t word);
+    if ((word < 0) || (word >= rank_word_t'(IBUF_WORDS))) begin
+      return 1'b0;
+    end
+    return written[buffer][IBUF_ADDR_W'(word)];
+  endfunction
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       q_valid <= 1'b0;
@@ -267,12 +320,43 @@ module sx_raterec_accum
 
   always_ff @(posedge clk) begin
     if (rd_en) begin
-      q_buffer  <= rd_buffer;
-      q_bank    <= rd_word[0];
-      q_written <= written[rd_buffer][rd_word];
+      q_buffer     <= rd_buffer;
+      q_lower_bank <= p_lower[0];
+      q_written[0] <= word_written(rd_buffer, p_lower);
+      q_written[1] <= word_written(rd_buffer, p_upper);
+      q_shifted    <= p_shifted;
+      q_rotate     <= p_base[LANE_SEL_W-1:0];
+      q_ncb_limit  <= lane_limit(p_map.ncb, p_pos);
+      q_fill_from  <= lane_limit(p_map.fill_start, p_pos);
+      q_fill_to    <= lane_limit(p_map.fill_end, p_pos);
     end
+  end
+
+  // Return combiner reads two cycles later. Unwritten words read as zero, and
+  // so do filler positions and positions past Ncb.
+  assign q_lower  = q_written[0] ? ram_rd_data[q_buffer][q_lower_bank] : '0;
+  assign q_upper  = q_written[1] ? ram_rd_data[q_buffer][!q_lower_bank] : '0;
+  assign q_window = window_lanes(q_lower, q_upper, q_rotate);
+
+  always_comb begin
+    for (int lane = 0; lane < SB_POS_PER_BEAT; lane++) begin
+      if (LANE_LIMIT_W'(lane) >= q_ncb_limit) begin
+        q_data[lane] = '0;
+      end else if (LANE_LIMIT_W'(lane) >= q_fill_to) begin
+        q_data[lane] = q_window[lane];
+      end else if (LANE_LIMIT_W'(lane) >= q_fill_from) begin
+        q_data[lane] = '0;
+      end else if (q_shifted) begin
+        q_data[lane] = q_upper[lane];
+      end else begin
+        q_data[lane] = q_window[lane];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
     if (q_valid) begin
-      rd_data <= q_written ? ram_rd_data[q_buffer][q_bank] : '0;
+      rd_data <= q_data;
     end
   end
 

@@ -21,11 +21,10 @@ package sx_raterec_pkg;
   typedef logic [IBUF_BUFFERS-1:0] ibuf_mask_t;
   typedef word_t [IBUF_BANKS-1:0] bank_words_t;
 
-  // Walk state of one row
+  // Walk state of one row: its rank and the ranks left before the wrap
   typedef struct packed {
     pos_t pos;
     pos_t room;
-    logic high;
   } walk_t;
 
   // Job fields the setup uses
@@ -41,15 +40,26 @@ package sx_raterec_pkg;
     logic [E_W-1:0]  row_len_high;
   } walk_job_t;
 
-  // Per-job walk parameters and the first position of every row
+  // Where positions sit in a buffer kept by rank: below fill_start a position
+  // is its own rank, from fill_end on it is shift ranks further down
+  typedef struct packed {
+    pos_t ncb;
+    pos_t fill_start;
+    pos_t fill_end;
+    pos_t shift;
+  } rank_map_t;
+
+  typedef rank_map_t [IBUF_BUFFERS-1:0] rank_maps_t;
+
+  // Per-job walk parameters and the first rank of every row
   typedef struct packed {
     cb_t                            r_high;
-    pos_t                           lim_low;
-    walk_t                          jump_low;
+    pos_t                           ncb_eff;
+    rank_map_t                      map;
     walk_t [E_SETS-1:0][QM_MAX-1:0] start;
   } walk_ctx_t;
 
-  // Contiguous positions of one run, accumulated in one cycle
+  // Contiguous ranks of one run, accumulated in one cycle
   typedef struct packed {
     logic                   buffer;
     pos_t                   pos;
@@ -77,6 +87,19 @@ package sx_raterec_pkg;
       end
     end
     return stage;
+  endfunction
+
+  // Take 64 lanes from two adjacent words, starting at lane amount of the lower
+  function automatic word_t window_lanes(word_t lower, word_t upper,
+                                         logic [LANE_SEL_W-1:0] amount);
+    logic [2*SB_POS_PER_BEAT*LLR_W-1:0] stage;
+    stage = {upper, lower};
+    for (int bit_index = 0; bit_index < LANE_SEL_W; bit_index++) begin
+      if (amount[bit_index]) begin
+        stage = stage >> (LLR_W << bit_index);
+      end
+    end
+    return stage[SB_POS_PER_BEAT*LLR_W-1:0];
   endfunction
 
 endpackage

@@ -60,7 +60,7 @@ module sx_raterec_setup
   pos_t         [     E_SETS-1:0]          a_rank;
   logic                                    b_valid;
   row_sel_t                                b_row;
-  pos_t         [     E_SETS-1:0]          b_pos;
+  pos_t         [     E_SETS-1:0]          b_rank;
 
   assign in_ready  = (state == SETUP_IDLE);
   assign out_valid = (state == SETUP_DONE);
@@ -99,7 +99,7 @@ module sx_raterec_setup
     end
   end
 
-  // Place the filler range and the start of the walk
+  // Place the filler range, the rank map and the first rank of the walk
   always_ff @(posedge clk) begin
     case (state)
       SETUP_BOUNDS: begin
@@ -110,9 +110,11 @@ module sx_raterec_setup
         has_break <= (filler != '0) && (fill_start < ncb);
       end
       SETUP_START: begin
-        out_ctx.lim_low       <= has_break ? fill_start : ncb;
-        out_ctx.jump_low.high <= has_break && (fill_end < ncb);
-        out_ctx.jump_low.pos  <= (has_break && (fill_end < ncb)) ? fill_end : '0;
+        out_ctx.ncb_eff        <= ncb_eff;
+        out_ctx.map.ncb        <= ncb;
+        out_ctx.map.fill_start <= has_break ? fill_start : ncb;
+        out_ctx.map.fill_end   <= has_break ? fill_end : ncb;
+        out_ctx.map.shift      <= has_break ? filler : '0;
         if (k0 < fill_start) begin
           rank0 <= k0;
         end else if (k0 < fill_end) begin
@@ -122,7 +124,6 @@ module sx_raterec_setup
         end
       end
       SETUP_STEP: begin
-        out_ctx.jump_low.room <= out_ctx.jump_low.high ? ncb - fill_end : out_ctx.lim_low;
         if (rank0 >= ncb_eff) begin
           rank0 <= '0;
         end
@@ -160,7 +161,7 @@ module sx_raterec_setup
     end
   end
 
-  // Walk the row starts in rank order, then map ranks to positions
+  // Walk the row starts in rank order
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       a_valid <= 1'b0;
@@ -199,21 +200,14 @@ module sx_raterec_setup
     a_row  <= row_sel_t'(row_count);
     a_rank <= rank;
     b_row  <= a_row;
-    for (int set = 0; set < E_SETS; set++) begin
-      b_pos[set] <= (a_rank[set] < fill_start) ? a_rank[set] : a_rank[set] + filler;
-    end
+    b_rank <= a_rank;
   end
 
   always_ff @(posedge clk) begin
     if (b_valid) begin
       for (int set = 0; set < E_SETS; set++) begin
-        out_ctx.start[set][b_row].pos  <= b_pos[set];
-        out_ctx.start[set][b_row].high <= (b_pos[set] >= out_ctx.lim_low);
-        if (b_pos[set] >= out_ctx.lim_low) begin
-          out_ctx.start[set][b_row].room <= ncb - b_pos[set];
-        end else begin
-          out_ctx.start[set][b_row].room <= out_ctx.lim_low - b_pos[set];
-        end
+        out_ctx.start[set][b_row].pos  <= b_rank[set];
+        out_ctx.start[set][b_row].room <= ncb_eff - b_rank[set];
       end
     end
   end
