@@ -27,7 +27,10 @@ module sx_rate_recovery_chk
     input logic                     at_limit,
     input logic                     add_valid,
     input logic    [IBUF_BANKS-1:0] from_write,
-    input logic    [IBUF_BANKS-1:0] from_written
+    input logic    [IBUF_BANKS-1:0] from_written,
+    input logic                     read_valid,
+    input logic                     read_shifted,
+    input logic                     read_before_filler
 );
 
   logic [IBUF_BUFFERS-1:0] handed;
@@ -94,6 +97,11 @@ module sx_rate_recovery_chk
   c_forward_written :
   cover property (@(posedge clk) disable iff (!rst_n) add_valid && (from_written != '0));
 
+  // Cover a read that holds positions on both sides of the filler
+  c_read_across_filler :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      read_valid && read_shifted && read_before_filler);
+
 endmodule
 
 bind sx_rate_recovery sx_rate_recovery_chk u_sx_rate_recovery_chk (
@@ -120,5 +128,8 @@ bind sx_rate_recovery sx_rate_recovery_chk u_sx_rate_recovery_chk (
     .at_limit       (reaches),
     .add_valid      (u_accum.c_valid),
     .from_write     (u_accum.c_from_w),
-    .from_written   (u_accum.c_from_w2)
+    .from_written   (u_accum.c_from_w2),
+    .read_valid     (u_accum.q_valid),
+    .read_shifted   (u_accum.q_shifted),
+    .read_before_filler(u_accum.q_fill_from != '0)
 );

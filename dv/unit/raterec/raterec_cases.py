@@ -227,6 +227,19 @@ CASES = [
         ],
     },
     {
+        # The whole filler range lies in position word 0, so the rank buffer
+        # reads the words before and after the filler from one rank word
+        "name": "filler_in_first_word",
+        "seed": 126,
+        "tb": STALLS,
+        "jobs": [
+            job(tbs=24, bg=BG1, qm=2, nl=1, rv=0, g=2 * 100),
+            job(tbs=25, bg=BG1, qm=1, nl=1, rv=1, g=700),
+            job(tbs=26, bg=BG1, qm=4, nl=1, rv=2, g=4 * 170, llr_range=NO_MAP),
+            job(tbs=24, bg=BG1, qm=2, nl=1, rv=3, g=2 * 333, llr_range=NO_MAP),
+        ],
+    },
+    {
         "name": "ncb_tiny",
         "seed": 111,
         "tb": STALLS,
