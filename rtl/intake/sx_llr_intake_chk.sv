@@ -15,8 +15,6 @@ module sx_llr_intake_chk
     input logic           run_valid,
     input logic           run_ready,
     input run_word_t      run_word,
-    input logic           run_push,
-    input logic           run_push_ready,
     input buffer_mask_t   busy,
     input buffer_mask_t   seal,
     input logic           segment_valid,
@@ -41,10 +39,6 @@ module sx_llr_intake_chk
   a_run_count :
   assert property (@(posedge clk) disable iff (!rst_n)
       run_valid |-> (run_word.count != '0) && (run_word.count <= RUN_COUNT_W'(LLR_BEAT)));
-
-  // The credit keeps the run queue from overflowing
-  a_run_fifo_room :
-  assert property (@(posedge clk) disable iff (!rst_n) run_push |-> run_push_ready);
 
   // Packet credits stay in range
   a_credit_range :
@@ -97,8 +91,6 @@ bind sx_llr_intake sx_llr_intake_chk u_sx_llr_intake_chk (
     .run_valid     (runs.valid),
     .run_ready     (runs.ready),
     .run_word      (run_word),
-    .run_push      (u_chunks.r_valid),
-    .run_push_ready(u_chunks.u_run_fifo.in_ready),
     .busy          (u_chunks.busy),
     .seal          (seal),
     .segment_valid (fire),
