@@ -50,6 +50,8 @@ module sx_raterec_setup
   logic         [     E_SETS-1:0][NCB_W:0] remainder;
   pos_t         [     E_SETS-1:0]          step;
   logic         [  MOD_BIT_W-1:0]          mod_bit;
+  logic         [     E_SETS-1:0]          short_row;
+  logic         [     E_SETS-1:0]          past_wrap;
 
   // Row walk pipeline
   logic         [ROW_COUNT_W-1:0]          row_count;
@@ -133,7 +135,16 @@ module sx_raterec_setup
     endcase
   end
 
-  // Reduce each row length modulo Ncb' one bit a cycle
+  // Reduce each row length modulo Ncb'. A row shorter than 2 Ncb' takes one
+  // subtraction, so a stream's first job starts without waiting for the
+  // bit-serial loop, which takes the longer rows one bit a cycle.
+  always_comb begin
+    for (int set = 0; set < E_SETS; set++) begin
+      short_row[set] = (row_len[set] < E_W'({ncb_eff, 1'b0}));
+      past_wrap[set] = (row_len[set] >= E_W'(ncb_eff));
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       mod_bit  <= '0;
@@ -141,9 +152,13 @@ module sx_raterec_setup
     end else if (state == SETUP_STEP) begin
       mod_bit <= MOD_BIT_W'(E_W - 1);
       for (int set = 0; set < E_SETS; set++) begin
-        need_div[set]  <= (row_len[set] >= E_W'(ncb_eff));
+        need_div[set]  <= past_wrap[set] && !short_row[set];
         remainder[set] <= '0;
-        step[set]      <= pos_t'(row_len[set]);
+        if (past_wrap[set] && short_row[set]) begin
+          step[set] <= pos_t'(row_len[set] - E_W'(ncb_eff));
+        end else begin
+          step[set] <= pos_t'(row_len[set]);
+        end
       end
     end else if (state == SETUP_MODULO) begin
       mod_bit <= mod_bit - 1'b1;
