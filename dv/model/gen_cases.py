@@ -761,21 +761,30 @@ def suite_iteration():
 
 
 def suite_intake():
-    """Long streams of low-rate, noise-free code blocks for the intake rate."""
+    """Long streams of low-rate, noise-free code blocks for the intake rate.
+
+    Every job has E = 2 Ncb', so the decoder is never the bottleneck, also not
+    for the first transmissions whose code blocks are still in the pipeline
+    when the timed retransmissions start. A retransmission in a later epoch
+    waits for the commit of the earlier one, so all jobs of the retransmission
+    case share one epoch.
+    """
     cases = []
+    jobs = 6
     a = tbs_for(2, 384, 4, "some")
     full = derive(Job(tbs=a, bg=2, g=1 << 20))
     g = 2 * full.ncb_eff * full.c
     case = Case("new_data", SEED + 600)
-    for number in range(3):
+    for number in range(jobs):
         index = case.add(number, a, bg=2, g=g, slot=number, max_iter=4, channel="clean",
                          note="E = 2 Ncb', noise free")
         case.intake.add(index)
     cases.append(case)
     case = Case("retransmission", SEED + 610)
-    for number in range(3):
-        case.add(number, a, bg=2, g=g // 2, slot=number, max_iter=4, channel="clean")
-    for number in range(3):
+    case.config = Config(epoch_jobs=2 * jobs)
+    for number in range(jobs):
+        case.add(number, a, bg=2, g=g, slot=number, max_iter=4, channel="clean")
+    for number in range(jobs):
         index = case.add(number, a, bg=2, rv=2, new_data=False, g=g, slot=number, max_iter=4,
                          channel="clean", note="E = 2 Ncb', noise free, combines")
         case.intake.add(index)
