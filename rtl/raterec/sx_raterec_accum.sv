@@ -22,7 +22,7 @@ module sx_raterec_accum
   localparam int IBUF_BANK_WORDS = IBUF_WORDS / IBUF_BANKS;
   localparam int LANE_LIMIT_W = LANE_SEL_W + 1;
 
-  // Rank words as seen by the combiner's reads; -1 stands for no word
+  // Rank word index of a combiner read, where -1 means no word
   typedef logic signed [IBUF_ADDR_W:0] rank_word_t;
 
   // Read stage
@@ -301,8 +301,8 @@ module sx_raterec_accum
     return LANE_LIMIT_W'(bound - start);
   endfunction
 
-  // Look up the valid flags of both rank words; a word outside the buffer
-  // was never written
+  // Look up the valid flag of a rank word. A word outside the buffer was
+  // never written.
   function automatic logic word_written(logic buffer, rank_word_t word);
     if ((word < 0) || (word >= rank_word_t'(IBUF_WORDS))) begin
       return 1'b0;

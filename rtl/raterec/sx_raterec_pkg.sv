@@ -21,7 +21,7 @@ package sx_raterec_pkg;
   typedef logic [IBUF_BUFFERS-1:0] ibuf_mask_t;
   typedef word_t [IBUF_BANKS-1:0] bank_words_t;
 
-  // Walk state of one row: its rank and the ranks left before the wrap
+  // Walk state of one row, its rank and the ranks left before the wrap
   typedef struct packed {
     pos_t pos;
     pos_t room;
@@ -40,8 +40,8 @@ package sx_raterec_pkg;
     logic [E_W-1:0]  row_len_high;
   } walk_job_t;
 
-  // Where positions sit in a buffer kept by rank: below fill_start a position
-  // is its own rank, from fill_end on it is shift ranks further down
+  // Position map of a buffer kept by rank. Below fill_start a position is its
+  // own rank, and from fill_end on it sits shift ranks lower.
   typedef struct packed {
     pos_t ncb;
     pos_t fill_start;
