@@ -4,19 +4,19 @@ module sx_raterec_accum
   import sx_pkg::*;
   import sx_raterec_pkg::*;
 (
-    input  logic                     clk,
-    input  logic                     rst_n,
-    input  logic                     piece_valid,
-    input  piece_t                   piece,
-    input  rank_maps_t               rank_map,
-    output logic                     done_valid,
-    output full_t                    done,
-    input  logic                     rd_en,
-    input  logic                     rd_buffer,
-    input  logic   [IBUF_ADDR_W-1:0] rd_word,
-    output word_t                    rd_data,
-    input  logic                     release_valid,
-    input  logic                     release_buffer
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         piece_valid,
+    input  piece_t                       piece,
+    input  rank_maps_t                   rank_map,
+    output logic                         done_valid,
+    output full_t                        done,
+    input  logic                         rd_en,
+    input  logic                         rd_buffer,
+    input  logic       [IBUF_ADDR_W-1:0] rd_word,
+    output word_t                        rd_data,
+    input  logic                         release_valid,
+    input  logic                         release_buffer
 );
 
   localparam int IBUF_BANK_WORDS = IBUF_WORDS / IBUF_BANKS;
@@ -77,7 +77,7 @@ module sx_raterec_accum
   rank_map_t                                      p_map;
   pos_t                                           p_pos;
   logic                                           p_shifted;
-  logic signed [           NCB_W:0]               p_base;
+  logic signed [         NCB_W:0]                 p_base;
   rank_word_t                                     p_lower;
   rank_word_t                                     p_upper;
   bank_addr_t  [  IBUF_BANKS-1:0]                 p_addr;
@@ -250,13 +250,13 @@ module sx_raterec_accum
   // Map the combiner's position word onto one or two rank words. A word with
   // positions past the filler reads shift ranks lower, so it straddles two
   // rank words, one in each bank.
-  assign p_map     = rank_map[rd_buffer];
-  assign p_pos     = pos_t'({rd_word, LANE_SEL_W'(0)});
+  assign p_map = rank_map[rd_buffer];
+  assign p_pos = pos_t'({rd_word, LANE_SEL_W'(0)});
   assign p_shifted = (p_map.shift != '0) &&
       ((p_pos + pos_t'(SB_POS_PER_BEAT - 1)) >= p_map.fill_end);
-  assign p_base    = (NCB_W + 1)'(p_pos) - (p_shifted ? (NCB_W + 1)'(p_map.shift) : '0);
-  assign p_lower   = rank_word_t'(p_base >>> LANE_SEL_W);
-  assign p_upper   = p_lower + 1'b1;
+  assign p_base = (NCB_W + 1)'(p_pos) - (p_shifted ? (NCB_W + 1)'(p_map.shift) : '0);
+  assign p_lower = rank_word_t'(p_base >>> LANE_SEL_W);
+  assign p_upper = p_lower + 1'b1;
   assign p_addr[1] = bank_addr_t'(p_lower >>> 1);
   assign p_addr[0] = bank_addr_t'((p_lower >>> 1) + rank_word_t'(p_lower[0]));
 

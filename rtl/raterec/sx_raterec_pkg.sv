@@ -90,8 +90,7 @@ package sx_raterec_pkg;
   endfunction
 
   // Take 64 lanes from two adjacent words, starting at lane amount of the lower
-  function automatic word_t window_lanes(word_t lower, word_t upper,
-                                         logic [LANE_SEL_W-1:0] amount);
+  function automatic word_t window_lanes(word_t lower, word_t upper, logic [LANE_SEL_W-1:0] amount);
     logic [2*SB_POS_PER_BEAT*LLR_W-1:0] stage;
     stage = {upper, lower};
     for (int bit_index = 0; bit_index < LANE_SEL_W; bit_index++) begin
