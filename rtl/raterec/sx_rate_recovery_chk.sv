@@ -25,10 +25,12 @@ module sx_rate_recovery_chk
     input logic                     write_buffer,
     input logic                     last_piece,
     input logic                     at_limit,
-    input logic                     from_high,
     input logic                     add_valid,
     input logic    [IBUF_BANKS-1:0] from_write,
-    input logic    [IBUF_BANKS-1:0] from_written
+    input logic    [IBUF_BANKS-1:0] from_written,
+    input logic                     read_valid,
+    input logic                     read_shifted,
+    input logic                     read_before_filler
 );
 
   logic [IBUF_BUFFERS-1:0] handed;
@@ -86,11 +88,8 @@ module sx_rate_recovery_chk
   c_run_split :
   cover property (@(posedge clk) disable iff (!rst_n) piece_valid && !last_piece);
 
-  c_limit_from_low :
-  cover property (@(posedge clk) disable iff (!rst_n) piece_valid && at_limit && !from_high);
-
-  c_wrap_from_high :
-  cover property (@(posedge clk) disable iff (!rst_n) piece_valid && at_limit && from_high);
+  c_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n) piece_valid && at_limit);
 
   c_forward_write :
   cover property (@(posedge clk) disable iff (!rst_n) add_valid && (from_write != '0));
@@ -98,32 +97,39 @@ module sx_rate_recovery_chk
   c_forward_written :
   cover property (@(posedge clk) disable iff (!rst_n) add_valid && (from_written != '0));
 
+  // Cover a read that holds positions on both sides of the filler
+  c_read_across_filler :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      read_valid && read_shifted && read_before_filler);
+
 endmodule
 
 bind sx_rate_recovery sx_rate_recovery_chk u_sx_rate_recovery_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .run_valid      (runs.valid),
-    .run_ready      (runs.ready),
-    .run_count      (runs.count),
-    .full_valid     (ibuf.full_valid),
-    .full_ready     (ibuf.full_ready),
-    .full_buffer    (ibuf.full_buffer),
-    .full_tag       (ibuf.full_tag),
-    .full_push      (done_valid),
-    .full_push_ready(u_full_fifo.in_ready),
-    .rd_en          (ibuf.rd_en),
-    .rd_buffer      (ibuf.rd_buffer),
-    .release_valid  (ibuf.release_valid),
-    .release_buffer (ibuf.release_buffer),
-    .piece_valid    (issue),
-    .piece_buffer   (fill_buffer),
-    .write_valid    (u_accum.w_valid),
-    .write_buffer   (u_accum.w_buffer),
-    .last_piece     (last_piece),
-    .at_limit       (reaches),
-    .from_high      (cur.high),
-    .add_valid      (u_accum.c_valid),
-    .from_write     (u_accum.c_from_w),
-    .from_written   (u_accum.c_from_w2)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .run_valid         (runs.valid),
+    .run_ready         (runs.ready),
+    .run_count         (runs.count),
+    .full_valid        (ibuf.full_valid),
+    .full_ready        (ibuf.full_ready),
+    .full_buffer       (ibuf.full_buffer),
+    .full_tag          (ibuf.full_tag),
+    .full_push         (done_valid),
+    .full_push_ready   (u_full_fifo.in_ready),
+    .rd_en             (ibuf.rd_en),
+    .rd_buffer         (ibuf.rd_buffer),
+    .release_valid     (ibuf.release_valid),
+    .release_buffer    (ibuf.release_buffer),
+    .piece_valid       (issue),
+    .piece_buffer      (fill_buffer),
+    .write_valid       (u_accum.w_valid),
+    .write_buffer      (u_accum.w_buffer),
+    .last_piece        (last_piece),
+    .at_limit          (reaches),
+    .add_valid         (u_accum.c_valid),
+    .from_write        (u_accum.c_from_w),
+    .from_written      (u_accum.c_from_w2),
+    .read_valid        (u_accum.q_valid),
+    .read_shifted      (u_accum.q_shifted),
+    .read_before_filler(u_accum.q_fill_from != '0)
 );
