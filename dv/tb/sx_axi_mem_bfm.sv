@@ -4,7 +4,9 @@ module sx_axi_mem_bfm #(
     parameter int ADDR_W = 40,
     parameter int DATA_W = 512,
     parameter int ID_W   = 4,
-    parameter int SALT   = 1
+    parameter int SALT   = 1,
+    // Several reads may share an ID; they return in issue order
+    parameter bit ID_REUSE = 0
 ) (
     input logic                 clk,
     input logic                 rst_n,
@@ -46,9 +48,20 @@ module sx_axi_mem_bfm #(
     request_t        req;
     logic [8:0]      beat;
     logic            error;
+    logic            faulted;
     longint unsigned due;
     int unsigned     order;
   } read_burst_t;
+
+  typedef struct {
+    string           name;
+    addr_t           base;
+    longint unsigned bytes;
+    bit              readable;
+    bit              writable;
+    int unsigned     read_beats;
+    int unsigned     write_beats;
+  } region_t;
 
   // Settings, in cycles and percent
   int read_latency;
@@ -66,6 +79,11 @@ module sx_axi_mem_bfm #(
   beat_t memory[addr_t];
   bit read_fault[addr_t];
   bit write_fault[addr_t];
+  bit read_beat_fault[addr_t];
+  bit write_beat_fault[addr_t];
+
+  // Region map; once a region is added, every access must fall in one
+  region_t regions[$];
 
   // Outstanding traffic
   request_t aw_queue[$];
@@ -76,11 +94,12 @@ module sx_axi_mem_bfm #(
   int unsigned pending_count;
   read_burst_t r_bursts[$];
   int w_beat;
+  bit w_error;
   int r_current;
   bit b_shown;
   bit r_shown;
   bit first_cycle;
-  bit [IDS-1:0] id_busy;
+  int unsigned id_count[IDS];
   longint unsigned now;
   int unsigned ar_order;
 
@@ -183,7 +202,8 @@ module sx_axi_mem_bfm #(
     r_current = -1;
     b_shown = 0;
     r_shown = 0;
-    id_busy = '0;
+    w_error = 0;
+    foreach (id_count[i]) id_count[i] = 0;
   endfunction
 
   function automatic void add_read_fault(addr_t address);
@@ -194,9 +214,75 @@ module sx_axi_mem_bfm #(
     write_fault[address>>FAULT_SHIFT] = 1;
   endfunction
 
+  // Answer SLVERR on one 64-byte beat, leaving the rest of its burst intact
+  function automatic void add_read_beat_fault(addr_t address);
+    read_beat_fault[address>>BEAT_SHIFT] = 1;
+  endfunction
+
+  function automatic void add_write_beat_fault(addr_t address);
+    write_beat_fault[address>>BEAT_SHIFT] = 1;
+  endfunction
+
   function automatic void clear_faults();
     read_fault.delete();
     write_fault.delete();
+    read_beat_fault.delete();
+    write_beat_fault.delete();
+  endfunction
+
+  // Fixed read latency with no R gaps
+  function automatic void set_fixed_latency(int latency);
+    read_latency = latency < 1 ? 1 : latency;
+    latency_jitter = 0;
+    r_gap = 0;
+  endfunction
+
+  // Region map
+  function automatic void add_region(string name, addr_t base, longint unsigned bytes,
+                                     bit readable, bit writable);
+    regions.push_back('{name: name, base: base, bytes: bytes, readable: readable,
+                        writable: writable, read_beats: 0, write_beats: 0});
+  endfunction
+
+  function automatic void clear_regions();
+    regions.delete();
+  endfunction
+
+  function automatic int region_of(addr_t address);
+    foreach (regions[i]) begin
+      if (address >= regions[i].base && longint'(address - regions[i].base) < regions[i].bytes)
+        return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic string region_name(addr_t address);
+    int index;
+    index = region_of(address);
+    return index < 0 ? "none" : regions[index].name;
+  endfunction
+
+  // Count a beat against its region, or report it outside the map
+  function automatic void note_region(addr_t address, bit is_write);
+    int index;
+    if (regions.size() == 0) return;
+    index = region_of(address);
+    if (index < 0) begin
+      note_error($sformatf("%s beat at 0x%h outside every region", is_write ? "write" : "read",
+                           address));
+      return;
+    end
+    if (is_write) begin
+      if (!regions[index].writable)
+        note_error($sformatf("write beat at 0x%h in read-only region %s", address,
+                             regions[index].name));
+      regions[index].write_beats++;
+    end else begin
+      if (!regions[index].readable)
+        note_error($sformatf("read beat at 0x%h in write-only region %s", address,
+                             regions[index].name));
+      regions[index].read_beats++;
+    end
   endfunction
 
   function automatic int outstanding();
@@ -215,6 +301,14 @@ module sx_axi_mem_bfm #(
 
   function automatic bit written(addr_t address);
     return memory.exists(address >> BEAT_SHIFT);
+  endfunction
+
+  // Forget the contents of the beats that overlap a byte range
+  function automatic void erase(addr_t address, longint unsigned bytes);
+    addr_t key;
+    if (bytes == 0) return;
+    for (key = address >> BEAT_SHIFT; key <= (address + addr_t'(bytes - 1)) >> BEAT_SHIFT; key++)
+      memory.delete(key);
   endfunction
 
   function automatic void poke(addr_t address, beat_t data);
@@ -256,14 +350,18 @@ module sx_axi_mem_bfm #(
       write_beat_t beat;
       bit error;
       bit final_beat;
+      addr_t key;
       req   = aw_queue[0];
       beat  = w_queue.pop_front();
-      error = write_fault.exists(req.addr >> FAULT_SHIFT);
+      key   = (req.addr >> BEAT_SHIFT) + addr_t'(w_beat);
+      error = write_fault.exists(req.addr >> FAULT_SHIFT) || write_beat_fault.exists(key);
+      note_region(key << BEAT_SHIFT, 1);
       if (!error) begin
-        pending_key.push_back((req.addr >> BEAT_SHIFT) + addr_t'(w_beat));
+        pending_key.push_back(key);
         pending_beat.push_back(beat);
         pending_count++;
       end
+      w_error = w_error || error;
       final_beat = w_beat == int'(req.len);
       if (beat.last != final_beat)
         note_error($sformatf(
@@ -274,11 +372,12 @@ module sx_axi_mem_bfm #(
                    req.addr
                    ));
       if (beat.last || final_beat) begin
-        b_queue.push_back('{id: req.id, resp: error ? RESP_SLVERR : RESP_OKAY,
+        b_queue.push_back('{id: req.id, resp: w_error ? RESP_SLVERR : RESP_OKAY,
                           due: now + longint'(write_latency) - 1, beats: pending_count});
         pending_count = 0;
         writes_done++;
-        if (error) write_errors++;
+        if (w_error) write_errors++;
+        w_error = 0;
         void'(aw_queue.pop_front());
         w_beat = 0;
       end else begin
@@ -299,11 +398,13 @@ module sx_axi_mem_bfm #(
   function automatic void accept_read(request_t req);
     read_burst_t burst;
     check_request("read", req);
-    if (id_busy[req.id]) note_error($sformatf("ARID %0d reused while outstanding", req.id));
-    id_busy[req.id] = 1;
+    if (!ID_REUSE && id_count[req.id] != 0)
+      note_error($sformatf("ARID %0d reused while outstanding", req.id));
+    id_count[req.id]++;
     burst.req = req;
     burst.beat = 0;
     burst.error = read_fault.exists(req.addr >> FAULT_SHIFT);
+    burst.faulted = burst.error;
     burst.due = now + longint'(read_latency) - 1 + longint'(draw(latency_jitter + 1));
     burst.order = ar_order++;
     r_bursts.push_back(burst);
@@ -311,12 +412,23 @@ module sx_axi_mem_bfm #(
     if (r_bursts.size() > reads_outstanding_max) reads_outstanding_max = r_bursts.size();
   endfunction
 
+  // True when no older read of the same ID is outstanding
+  function automatic bit first_of_id(int index);
+    foreach (r_bursts[i]) begin
+      if (r_bursts[i].req.id == r_bursts[index].req.id && r_bursts[i].order < r_bursts[index].order)
+        return 0;
+    end
+    return 1;
+  endfunction
+
   // Choose the burst for the next R beat
+  // Only the oldest burst of each ID is eligible, so reads of one ID return
+  // in issue order and are never interleaved with each other.
   function automatic int pick_read();
     int ready [$];
     int index;
     if (r_current >= 0 && r_bursts[r_current].beat != 0 && !chance(interleave)) return r_current;
-    foreach (r_bursts[i]) if (r_bursts[i].due <= now) ready.push_back(i);
+    foreach (r_bursts[i]) if (r_bursts[i].due <= now && first_of_id(i)) ready.push_back(i);
     if (ready.size() == 0) return r_current;
     index = ready[draw(ready.size())];
     if (r_current >= 0 && index != r_current && r_bursts[r_current].beat != 0) interleaved++;
@@ -363,10 +475,13 @@ module sx_axi_mem_bfm #(
         read_burst_t burst;
         burst = r_bursts[r_current];
         if (!memory.exists((burst.req.addr >> BEAT_SHIFT) + addr_t'(burst.beat))) unwritten_beats++;
+        note_region(burst.req.addr + addr_t'(burst.beat) * addr_t'(BEAT_BYTES), 0);
+        if (read_beat_fault.exists((burst.req.addr >> BEAT_SHIFT) + addr_t'(burst.beat)))
+          r_bursts[r_current].faulted = 1;
         if (burst.beat == 9'(burst.req.len)) begin
           reads_done++;
-          if (burst.error) read_errors++;
-          id_busy[burst.req.id] = 0;
+          if (r_bursts[r_current].faulted) read_errors++;
+          id_count[burst.req.id]--;
           r_bursts.delete(r_current);
           r_current = -1;
         end else begin
@@ -405,7 +520,7 @@ module sx_axi_mem_bfm #(
           axi.rvalid <= 1;
           axi.rid <= burst.req.id;
           axi.rdata <= memory.exists(key) ? memory[key] : fill_pattern(key);
-          axi.rresp <= burst.error ? RESP_SLVERR : RESP_OKAY;
+          axi.rresp <= burst.error || read_beat_fault.exists(key) ? RESP_SLVERR : RESP_OKAY;
           axi.rlast <= burst.beat == 9'(burst.req.len);
           r_current = index;
           r_shown   = 1;
