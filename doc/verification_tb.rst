@@ -615,3 +615,161 @@ Open points
 - The iteration monitor matches code blocks to jobs by handle in push order.
   That holds in the measurement runs, which neither abort nor resubmit.
 - No functional coverage is collected.
+
+Lookaside testbench
+-------------------
+
+The lookaside testbench (``sx_la_tb_top``) drives ``sx_ldpc_lookaside``
+through its flat ports as a host driver and a DDR controller would. It reuses
+the case files of the inline suites, so the expected results come from the
+same reference model, and adds one file with the ring settings of each case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - File
+     - Role
+   * - ``sx_la_tb_top``
+     - ``dv/tb/sx_la_tb_top.sv``
+     - Clock, reset, the models, the watchdog, the register checks, the reset
+       passes, the intake measurement and the closing line
+   * - ``sx_la_host_model``
+     - ``dv/tb/sx_la_host_model.sv``
+     - Host driver and host memory. It loads a case, places the LLR packets
+       and result buffers, writes descriptors and RING_HEAD, takes completion
+       entries, compares every result buffer and entry, and watches the
+       order of the host traffic.
+   * - ``sx_axi_mem_bfm``
+     - ``dv/tb/sx_axi_mem_bfm.sv``
+     - Two instances: the soft buffer, as in the inline testbench, and the
+       host memory inside the host model, built with ``ID_REUSE`` set
+   * - ``sx_la_host_chk``
+     - ``dv/tb/sx_la_host_chk.sv``
+     - Concurrent assertions on ``m_host``, bound by
+       ``dv/tb/sx_la_chk_bind.sv``
+   * - ``sx_port_chk``
+     - ``dv/tb/sx_port_chk.sv``
+     - The inline port checker, bound to the lookaside top with the stream
+       ports idle and ``SPEC_RULES = 0``
+   * - ``gen_la_cases.py``
+     - ``dv/tb/gen_la_cases.py``
+     - Case generator. It imports ``dv/model/gen_cases.py`` and writes the
+       inline cases with the lookaside settings, and the ring and host error
+       cases of its own.
+
+Run ``make test-lookaside-top``. It builds the testbench in
+``$(BUILD)/la_tb`` and runs ``dv/tb/lookaside_tests.txt`` through
+``dv/tb/run_cases.py``, two runs at a time (``LA_TB_JOBS``, which defaults to
+``TB_JOBS``). The results are in ``$(BUILD)/results/test-lookaside-top.txt``.
+The plusargs are those of ``sx_tb_top`` except ``+measure`` and ``+break``,
+plus ``+junk=0``, which writes zeros instead of random values into the
+ignored descriptor fields.
+
+Host memory
+~~~~~~~~~~~
+
+The host memory holds four regions, and any beat read or written outside
+them, or written into a read-only region, fails the run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Region
+     - Base
+     - Access
+   * - descriptor ring
+     - 0x01_0000_0F00
+     - read
+   * - completion ring
+     - 0x01_0010_0F80
+     - write
+   * - LLR packets
+     - 0x02_0000_0000
+     - read
+   * - result buffers
+     - 0x03_0000_0000
+     - write
+
+Both ring bases sit four entries below a 4 KiB boundary, so every ring of
+more than four entries is split by the block at that boundary. Each LLR
+packet starts a random number of beats after the previous one, and every
+other result buffer starts in the upper half of a 64-byte beat. The bytes
+ignored by the block (the reserved descriptor bytes, address bits 63:40 and
+the low address bits) hold random values.
+
+The memory returns the reads of one ID in issue order and never interleaves
+them, which is the AXI rule that lets the host port use ID 0 for every
+transfer. Reads of different IDs are still reordered on the soft-buffer port.
+For the host port the model is built with ``ID_REUSE`` set, so an ID may have
+several reads outstanding. SLVERR can be placed on one 64-byte beat (a read
+beat answers SLVERR, and a write burst that contains the beat answers SLVERR
+and does not store it), and ``set_fixed_latency`` removes the latency jitter
+and the R gaps.
+
+Host model
+~~~~~~~~~~
+
+After reset the host writes the case's registers, the ring registers,
+IRQ_ENABLE with COMPLETION set, and CTRL.ENABLE. It then writes descriptors
+into the ring as far as RING_TAIL allows, a random number at a time, and
+advances RING_HEAD. It polls CPL_HEAD, takes every new entry in order and
+writes CPL_TAIL.
+
+A result entry names the next job in ring order. Its tag must match, it must
+equal the expected trailer with the truncation and write-error flags, the
+tag and kind 1 in word 7, and the result buffer must hold the expected packet
+beat for beat up to floor(size / 32) beats. The handle and epoch fields are
+masked as in the inline comparison, and the handle is checked against the
+job's queue position. No byte around the written beats may change. A
+decoded result waits for the commit entry of its epoch. Other outcomes are
+final at once. An abort entry fails the run, because no lane fault is forced.
+
+The host model also checks the traffic: descriptors are read in ring order
+and never past RING_HEAD, LLR packets are read in queue order, each burst
+continuing its packet, and every completion entry goes to the next slot and
+never into a full ring. The closing checks read RING_TAIL, CPL_HEAD, STATUS
+and IRQ_STATUS, including DESC_ERROR and COMPLETION.
+
+Suites
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Suite
+     - Cases
+   * - ``smoke``, ``bg1``, ``bg2``, ``harq_errors``
+     - The inline cases, with every LLR packet exactly max(1, ceil(G / 64))
+       beats long, as the block reads it. The length checks of the
+       ``packet_length`` cases do not apply and are dropped.
+   * - ``rings``
+     - ``ring_wrap`` (rings of four entries, 24 jobs), ``ring_full`` (40 jobs
+       with CTRL.ENABLE clear until 32 are queued and the ring of four is
+       full), ``completion_full`` (a completion ring of two entries that the
+       host drains only when full and 3,000 cycles late) and ``result_small``
+       (buffers of the exact size, one byte short, two beats short, one beat,
+       16 bytes, and 100 bytes spare)
+   * - ``host_errors``
+     - ``desc_error`` (SLVERR on descriptor 3 of 6), ``llr_error`` (SLVERR on
+       beat 5 of job 1 and on the last beat of job 3) and ``result_error``
+       (SLVERR on result beat 2 of job 1)
+   * - ``intake``
+     - The inline intake cases
+
+The expected results of the host error cases come from the model run on what
+the block is specified to pass on: a failing LLR beat ends the packet as
+zeros, and no job from a failing descriptor on is queued.
+
+With ``+reset_test=1`` the run has three passes. The first checks the
+register rules of the variant (refused job registers, read-only RING_TAIL
+and CPL_HEAD, LOG2 stored as at most 10, CPL_TAIL kept to LOG2 + 1 bits) and
+that no host or soft-buffer traffic starts. The second is cut by reset once
+LLRs are read and both memories have transfers outstanding. The third runs
+the whole case. Every pass begins with an APB read in the block's first
+cycle, with the readies of both memories high.
+
+The intake runs (``+intake=1``) set the host memory to exactly 200 cycles of
+latency with no stalls and no R gaps, stall only the soft-buffer W channel
+(0 % and 20 %), and time the intake jobs from their first to their last LLR
+beat taken on the host R channel.

@@ -31,35 +31,3 @@ test-lookaside:
 		if ! grep -qE '^\[[0-9]+\] done' $(LOOKASIDE_BUILD)/run.log; then \
 			echo "FAIL lookaside_incomplete" >> $(RESULTS)/test-lookaside.txt; fi
 	@! grep -q '^FAIL' $(RESULTS)/test-lookaside.txt
-
-# Lookaside top with the real core: one rejected job through ring, core and rings
-
-TEST_TARGETS += test-lookaside-top
-
-LOOKASIDE_TOP_BUILD := $(BUILD)/lookaside_top
-LOOKASIDE_TOP_FLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
-	-Wno-fatal -Wno-lint -Wno-style -j 0 --build-jobs 0 \
-	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
-LOOKASIDE_TOP_FILES := -f rtl/sx_ldpc_lookaside.f \
-	$(foreach list,$(sort $(wildcard rtl/*/*_chk.f)),-f $(list)) \
-	dv/unit/lookaside/sx_la_host_mem.sv dv/unit/lookaside/sx_lookaside_smoke_tb.sv
-
-.PHONY: test-lookaside-top
-test-lookaside-top:
-	@mkdir -p $(LOOKASIDE_TOP_BUILD) $(RESULTS)
-	@rm -f $(RESULTS)/test-lookaside-top.txt
-	@echo "test-lookaside-top: building the lookaside top with its checkers"
-	@$(VERILATOR) $(LOOKASIDE_TOP_FLAGS) -Mdir $(LOOKASIDE_TOP_BUILD)/obj -o sim $(LOOKASIDE_TOP_FILES) \
-		--top-module sx_lookaside_smoke_tb > $(LOOKASIDE_TOP_BUILD)/build.log 2>&1 \
-		|| (tail -30 $(LOOKASIDE_TOP_BUILD)/build.log; \
-			echo "FAIL lookaside_top_build" > $(RESULTS)/test-lookaside-top.txt; exit 1)
-	@echo "test-lookaside-top: running"
-	@$(LOOKASIDE_TOP_BUILD)/obj/sim +verilator+rand+reset+2 +verilator+seed+$(LOOKASIDE_SEED) \
-		> $(LOOKASIDE_TOP_BUILD)/run.log 2>&1; status=$$?; cat $(LOOKASIDE_TOP_BUILD)/run.log; \
-		grep -E '^(PASS|FAIL) ' $(LOOKASIDE_TOP_BUILD)/run.log > $(RESULTS)/test-lookaside-top.txt; \
-		if [ $$status -ne 0 ]; then echo "FAIL lookaside_top_exit $$status" >> $(RESULTS)/test-lookaside-top.txt; fi; \
-		if grep -qE '%Error|Assertion failed' $(LOOKASIDE_TOP_BUILD)/run.log; then \
-			echo "FAIL lookaside_top_assertions" >> $(RESULTS)/test-lookaside-top.txt; fi; \
-		if ! grep -qE '^\[[0-9]+\] done' $(LOOKASIDE_TOP_BUILD)/run.log; then \
-			echo "FAIL lookaside_top_incomplete" >> $(RESULTS)/test-lookaside-top.txt; fi
-	@! grep -q '^FAIL' $(RESULTS)/test-lookaside-top.txt

@@ -1,0 +1,206 @@
+#!/usr/bin/env python3
+# Lookaside top-level test cases from the reference model
+
+import argparse
+import math
+import shutil
+import sys
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
+
+import gen_cases  # noqa: E402
+from gen_cases import Case, tbs_for  # noqa: E402
+
+SEED = 7130
+RESULT_BEAT_BYTES = 32
+
+
+def packet_beats(job):
+    """Beats the block reads for a job: max(1, ceil(G / 64))."""
+    return max(1, math.ceil(job.g / 64))
+
+
+class LookasideCase:
+    """A case of the inline suites with the settings of the host rings."""
+
+    def __init__(self, case, ring_log2=4, cpl_log2=4):
+        self.case = case
+        self.ring_log2 = ring_log2
+        self.cpl_log2 = cpl_log2
+        self.hold_enable = False
+        self.cpl_delay = 0
+        self.result_size = {}
+        self.llr_faults = []
+        self.desc_fault = None
+        self.result_faults = []
+
+    @property
+    def name(self):
+        return self.case.name
+
+    def write(self, directory, quiet=False):
+        case = self.case
+
+        # Size every packet exactly as the block reads it from host memory
+        for entry in case.entries:
+            beats = packet_beats(entry.job)
+            packet = np.zeros((beats, 64), dtype=np.int64)
+            keep = min(beats, len(entry.packet))
+            packet[:keep] = entry.packet[:keep]
+            entry.packet = packet
+
+        # Packet lengths are fixed by G here, so length checks do not apply
+        case.checks = [check for check in case.checks if "packet" not in check[1]]
+
+        # The model decodes what the block passes on: a failing LLR beat ends
+        # the packet as zeros, and no job from a failing descriptor on is queued
+        originals = [entry.packet.copy() for entry in case.entries]
+        for job, beat in self.llr_faults:
+            packet = case.entries[job].packet[: beat + 1].copy()
+            packet[beat] = 0
+            case.entries[job].packet = packet
+        entries = case.entries
+        if self.desc_fault is not None:
+            case.entries = entries[: self.desc_fault]
+            case.checks = [check for check in case.checks if check[0] < self.desc_fault]
+        results = case.write(directory, quiet)
+        case.entries = entries
+        for entry, packet in zip(case.entries, originals):
+            entry.packet = packet
+
+        # Every job goes into the ring, with its whole packet in host memory
+        jobs = [" ".join(f"{w:08x}" for w in gen_cases.pack_descriptor(e.job)) for e in case.entries]
+        (directory / "jobs.txt").write_text("\n".join(jobs) + "\n")
+        llr_lines = []
+        for entry in case.entries:
+            for number, beat in enumerate(entry.packet):
+                data = bytes(int(v) & 0xFF for v in beat[::-1]).hex()
+                llr_lines.append(f"{int(number == len(entry.packet) - 1)} {data}")
+        (directory / "llr.hex").write_text("\n".join(llr_lines) + "\n")
+
+        lines = [f"ring_log2 {self.ring_log2}", f"cpl_log2 {self.cpl_log2}"]
+        if self.hold_enable:
+            lines.append("hold_enable 1")
+        if self.cpl_delay:
+            lines.append(f"cpl_delay {self.cpl_delay}")
+        for job, size in sorted(self.result_size.items()):
+            lines.append(f"result_size {job} {size}")
+        for job, beat in self.llr_faults:
+            lines.append(f"host_fault llr {job} {beat}")
+        for job, beat in self.result_faults:
+            lines.append(f"host_fault result {job} {beat}")
+        if self.desc_fault is not None:
+            lines.append(f"host_fault desc {self.desc_fault} 0")
+        (directory / "lookaside.txt").write_text("\n".join(lines) + "\n")
+        return results
+
+
+def wrap(cases, **settings):
+    return [LookasideCase(case, **settings) for case in cases]
+
+
+def small_jobs(case, count, slot_base=0, zc=36, channel="clean"):
+    """Short single-code-block jobs, quick to decode."""
+    a = tbs_for(2, zc, 1, "many")
+    for number in range(count):
+        case.add(("s", number), a, rate=0.5, qm=2, slot=slot_base + number,
+                 channel=channel if number % 5 else "mild", max_iter=4)
+
+
+# Suites
+def suite_rings():
+    cases = []
+
+    # Descriptor and completion rings of four entries, many jobs
+    case = LookasideCase(Case("ring_wrap", SEED + 1), ring_log2=2, cpl_log2=2)
+    small_jobs(case.case, 24)
+    cases.append(case)
+
+    # A full descriptor ring: 32 jobs queued with CTRL.ENABLE clear, four more waiting
+    case = LookasideCase(Case("ring_full", SEED + 2), ring_log2=2, cpl_log2=6)
+    case.hold_enable = True
+    small_jobs(case.case, 40)
+    cases.append(case)
+
+    # A full completion ring of two entries, drained late
+    case = LookasideCase(Case("completion_full", SEED + 3), ring_log2=3, cpl_log2=1)
+    case.cpl_delay = 3000
+    small_jobs(case.case, 10)
+    cases.append(case)
+
+    # Result buffers smaller than their packets
+    case = LookasideCase(Case("result_small", SEED + 4), ring_log2=3, cpl_log2=3)
+    a = tbs_for(2, 72, 1, "some")
+    for number in range(6):
+        case.case.add(("r", number), a, rate=0.5, slot=number, channel="clean")
+    beats = math.ceil(a / 256) + 2
+    case.result_size = {
+        0: beats * RESULT_BEAT_BYTES,
+        1: beats * RESULT_BEAT_BYTES - 1,
+        2: (beats - 2) * RESULT_BEAT_BYTES + 16,
+        3: RESULT_BEAT_BYTES,
+        4: 16,
+        5: beats * RESULT_BEAT_BYTES + 100,
+    }
+    cases.append(case)
+    return cases
+
+
+def suite_host_errors():
+    cases = []
+
+    # SLVERR on the fourth descriptor stops the ring
+    case = LookasideCase(Case("desc_error", SEED + 11), ring_log2=3, cpl_log2=4)
+    small_jobs(case.case, 6)
+    case.desc_fault = 3
+    cases.append(case)
+
+    # SLVERR on an LLR beat in mid-packet and on a packet's last beat
+    case = LookasideCase(Case("llr_error", SEED + 12), ring_log2=3, cpl_log2=4)
+    a = tbs_for(2, 104, 1, "some")
+    for number in range(4):
+        case.case.add(("l", number), a, rate=0.4, slot=number, channel="mild")
+    last = packet_beats(case.case.entries[3].job) - 1
+    case.llr_faults = [(1, 5), (3, last)]
+    cases.append(case)
+
+    # SLVERR on a result write
+    case = LookasideCase(Case("result_error", SEED + 13), ring_log2=3, cpl_log2=4)
+    a = tbs_for(2, 104, 1, "some")
+    for number in range(3):
+        case.case.add(("w", number), a, rate=0.5, slot=number, channel="clean")
+    case.result_faults = [(1, 2)]
+    cases.append(case)
+    return cases
+
+
+SUITES = {
+    "smoke": lambda: wrap(gen_cases.suite_smoke()),
+    "bg2": lambda: wrap(gen_cases.suite_bg2()),
+    "bg1": lambda: wrap(gen_cases.suite_bg1()),
+    "harq_errors": lambda: wrap(gen_cases.suite_harq_errors()),
+    "intake": lambda: wrap(gen_cases.suite_intake()),
+    "rings": suite_rings,
+    "host_errors": suite_host_errors,
+}
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", type=Path, required=True)
+    parser.add_argument("--suite", choices=sorted(SUITES), required=True)
+    args = parser.parse_args()
+    print(f"gen_la_cases: writing suite {args.suite}", flush=True)
+    target = args.out / args.suite
+    if target.exists():
+        shutil.rmtree(target)
+    for case in SUITES[args.suite]():
+        case.write(target / case.name)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

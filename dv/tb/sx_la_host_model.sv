@@ -1,0 +1,959 @@
+// Lookaside host model
+
+module sx_la_host_model #(
+    parameter int SALT = 32
+) (
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 irq,
+          sx_apb_if.requester   apb,
+          sx_axi_if.subordinate host
+);
+  import sx_tb_pkg::*;
+
+  typedef logic [LLR_BUS_W-1:0] beat_t;
+  typedef logic [RES_W-1:0] res_beat_t;
+  typedef logic [39:0] addr_t;
+
+  // Ring registers and fields of the lookaside variant
+  localparam logic [11:0] REG_RING_BASE_LO = 12'h060;
+  localparam logic [11:0] REG_RING_BASE_HI = 12'h064;
+  localparam logic [11:0] REG_RING_SIZE = 12'h068;
+  localparam logic [11:0] REG_RING_HEAD = 12'h06C;
+  localparam logic [11:0] REG_RING_TAIL = 12'h070;
+  localparam logic [11:0] REG_CPL_BASE_LO = 12'h074;
+  localparam logic [11:0] REG_CPL_BASE_HI = 12'h078;
+  localparam logic [11:0] REG_CPL_SIZE = 12'h07C;
+  localparam logic [11:0] REG_CPL_HEAD = 12'h080;
+  localparam logic [11:0] REG_CPL_TAIL = 12'h084;
+  localparam int IRQ_DESC_ERROR = 6;
+  localparam int IRQ_COMPLETION = 7;
+  localparam int FLAG_TRUNCATED = 17;
+  localparam int FLAG_WRITE_ERROR = 18;
+  localparam int ENTRY_TAG_LSB = 232;
+  localparam int ENTRY_KIND_LSB = 248;
+  localparam int TRAILER_EPOCH_LSB = 224;
+  localparam int DESC_BYTES = 64;
+  localparam int ENTRY_BYTES = 32;
+  localparam int LLR_BEAT_BYTES = 64;
+
+  // Host memory map: each ring crosses a 4 KiB boundary after four entries
+  localparam addr_t RING_BASE = 40'h01_0000_0F00;
+  localparam addr_t CPL_BASE = 40'h01_0010_0F80;
+  localparam addr_t LLR_BASE = 40'h02_0000_0000;
+  localparam addr_t RESULT_BASE = 40'h03_0000_0000;
+  localparam longint unsigned AREA_BYTES = 64'h1_0000_0000;
+
+  sx_apb_bfm u_apb (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .apb  (apb)
+  );
+
+  sx_axi_mem_bfm #(
+      .SALT    (SALT + 1),
+      .ID_REUSE(1)
+  ) u_mem (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .axi  (host)
+  );
+
+  // Case contents
+  logic [11:0] config_addr[$];
+  logic [31:0] config_data[$];
+  logic [31:0] desc0[$];
+  logic [31:0] desc1[$];
+  logic [31:0] desc2[$];
+  logic [31:0] desc3[$];
+  beat_t llr_data[$];
+  int llr_first[$];
+  int llr_beats[$];
+  res_beat_t exp_data[$];
+  int exp_first[$];
+  int exp_beats[$];
+  string fault_kind[$];
+  addr_t fault_addr[$];
+  bit intake_jobs[int];
+
+  // Lookaside settings of the case
+  int ring_log2;
+  int cpl_log2;
+  bit hold_enable;
+  int cpl_delay;
+  int result_size_given[int];
+  int llr_fault_job[$];
+  int llr_fault_beat[$];
+  int result_fault_job[$];
+  int result_fault_beat[$];
+  int desc_fault;
+
+  // Host memory layout per job
+  addr_t llr_addr[$];
+  addr_t result_addr[$];
+  int result_size[$];
+  bit result_write_fault[int];
+
+  // Run state
+  bit stop_request;
+  bit finished;
+  bit ctrl_enable;
+  logic [31:0] irq_enable;
+  int produced;
+  int head_count;
+  int tail_seen;
+  int entries_seen;
+  int cpl_tail_count;
+  int next_job;
+  int released;
+  int commits;
+  int rejects;
+  int waiting_job[$];
+  int waiting_epoch[$];
+  bit job_released[int];
+  int last_commit;
+  bit saw_result;
+  bit saw_commit;
+  bit sb_errors;
+  longint unsigned now;
+  longint unsigned rng;
+
+  // Traffic seen on the host port, counted from reset
+  int desc_read_count;
+  int cpl_write_count;
+  int llr_job;
+  int llr_beat;
+  int read_job[$];
+  longint unsigned llr_start[int];
+  longint unsigned llr_end[int];
+  int unsigned llr_beats_read;
+
+  // Descriptor junk written into the ignored fields
+  bit junk;
+
+  initial begin
+    now = 0;
+    rng = rng_seed(plusarg_int("seed", 1), SALT);
+    junk = plusarg_int("junk", 1) != 0;
+    ring_log2 = 4;
+    cpl_log2 = 4;
+    clear();
+  end
+
+  always @(posedge clk) now++;
+
+  // Draw from this model's generator
+  function automatic int unsigned draw(int unsigned span);
+    rng = rng_step(rng);
+    return span == 0 ? 0 : rng[63:32] % span;
+  endfunction
+
+  function automatic logic [31:0] random_word();
+    rng = rng_step(rng);
+    return rng[63:32];
+  endfunction
+
+  function automatic int ring_size();
+    return 1 << ring_log2;
+  endfunction
+
+  function automatic int cpl_size();
+    return 1 << cpl_log2;
+  endfunction
+
+  // Forget the run, keep the loaded case
+  function automatic void clear();
+    stop_request = 0;
+    finished = 0;
+    ctrl_enable = 0;
+    irq_enable = '0;
+    produced = 0;
+    head_count = 0;
+    tail_seen = 0;
+    entries_seen = 0;
+    cpl_tail_count = 0;
+    next_job = 0;
+    released = 0;
+    commits = 0;
+    rejects = 0;
+    waiting_job.delete();
+    waiting_epoch.delete();
+    job_released.delete();
+    last_commit = -1;
+    saw_result = 0;
+    saw_commit = 0;
+    sb_errors = 0;
+    desc_read_count = 0;
+    cpl_write_count = 0;
+    llr_job = 0;
+    llr_beat = 0;
+    read_job.delete();
+    llr_start.delete();
+    llr_end.delete();
+    llr_beats_read = 0;
+  endfunction
+
+  // Jobs whose results the case expects; a descriptor error stops the rest
+  function automatic int expected_jobs();
+    return exp_first.size();
+  endfunction
+
+  // Case loading
+
+  function automatic int open_case_file(string dir, string name, bit required);
+    int fd;
+    fd = $fopen({dir, "/", name}, "r");
+    if (fd == 0 && required) note_error($sformatf("cannot open %s/%s", dir, name));
+    return fd;
+  endfunction
+
+  function automatic bit skip_line(string line);
+    if (line.len() == 0) return 1;
+    if (line[0] == "#" || line[0] == "\n" || line[0] == "\r") return 1;
+    return 0;
+  endfunction
+
+  function automatic void load_beats(string dir, string name, int digits, bit wide);
+    int fd;
+    int number;
+    int first;
+    int count;
+    string line;
+    fd = open_case_file(dir, name, 1);
+    if (fd == 0) return;
+    number = 0;
+    first = 0;
+    count = 0;
+    forever begin
+      int last;
+      int fields;
+      string hex;
+      beat_t value;
+      if ($fgets(line, fd) == 0) break;
+      number++;
+      if (skip_line(line)) continue;
+      fields = $sscanf(line, "%d %s", last, hex);
+      if (fields != 2 || hex.len() != digits || last > 1 || $sscanf(hex, "%h", value) != 1) begin
+        note_error($sformatf("%s line %0d not parsed", name, number));
+        continue;
+      end
+      if (wide) llr_data.push_back(value);
+      else exp_data.push_back(value[RES_W-1:0]);
+      count++;
+      if (last != 0) begin
+        if (wide) begin
+          llr_first.push_back(first);
+          llr_beats.push_back(count - first);
+        end else begin
+          exp_first.push_back(first);
+          exp_beats.push_back(count - first);
+        end
+        first = count;
+      end
+    end
+    $fclose(fd);
+    if (count != first) note_error($sformatf("%s ends inside a packet", name));
+  endfunction
+
+  function automatic void load_settings(string dir);
+    int fd;
+    int number;
+    string line;
+    ring_log2 = 4;
+    cpl_log2 = 4;
+    hold_enable = 0;
+    cpl_delay = 0;
+    desc_fault = -1;
+    result_size_given.delete();
+    llr_fault_job.delete();
+    llr_fault_beat.delete();
+    result_fault_job.delete();
+    result_fault_beat.delete();
+    fd = open_case_file(dir, "lookaside.txt", 1);
+    number = 0;
+    forever begin
+      string key;
+      string kind;
+      int first;
+      int second;
+      int fields;
+      if (fd == 0 || $fgets(line, fd) == 0) break;
+      number++;
+      if (skip_line(line)) continue;
+      fields = $sscanf(line, "%s %d %d", key, first, second);
+      if (key == "host_fault") begin
+        fields = $sscanf(line, "%s %s %d %d", key, kind, first, second);
+        if (fields == 4 && kind == "llr") begin
+          llr_fault_job.push_back(first);
+          llr_fault_beat.push_back(second);
+        end else if (fields == 4 && kind == "result") begin
+          result_fault_job.push_back(first);
+          result_fault_beat.push_back(second);
+        end else if (fields == 4 && kind == "desc") begin
+          desc_fault = first;
+        end else begin
+          note_error($sformatf("lookaside.txt line %0d not parsed", number));
+        end
+      end else if (key == "ring_log2" && fields == 2) ring_log2 = first;
+      else if (key == "cpl_log2" && fields == 2) cpl_log2 = first;
+      else if (key == "hold_enable" && fields == 2) hold_enable = first != 0;
+      else if (key == "cpl_delay" && fields == 2) cpl_delay = first;
+      else if (key == "result_size" && fields == 3) result_size_given[first] = second;
+      else note_error($sformatf("lookaside.txt line %0d not parsed", number));
+    end
+    if (fd != 0) $fclose(fd);
+  endfunction
+
+  function automatic void load_case(string dir);
+    int fd;
+    int number;
+    string line;
+    config_addr.delete();
+    config_data.delete();
+    desc0.delete();
+    desc1.delete();
+    desc2.delete();
+    desc3.delete();
+    llr_data.delete();
+    llr_first.delete();
+    llr_beats.delete();
+    exp_data.delete();
+    exp_first.delete();
+    exp_beats.delete();
+    fault_kind.delete();
+    fault_addr.delete();
+    intake_jobs.delete();
+
+    // Register writes
+    fd = open_case_file(dir, "config.txt", 1);
+    number = 0;
+    forever begin
+      logic [31:0] addr;
+      logic [31:0] data;
+      if (fd == 0 || $fgets(line, fd) == 0) break;
+      number++;
+      if (skip_line(line)) continue;
+      if ($sscanf(line, "%h %h", addr, data) != 2) begin
+        note_error($sformatf("config.txt line %0d not parsed", number));
+        continue;
+      end
+      config_addr.push_back(addr[11:0]);
+      config_data.push_back(data);
+    end
+    if (fd != 0) $fclose(fd);
+
+    // Job descriptors
+    fd = open_case_file(dir, "jobs.txt", 1);
+    number = 0;
+    forever begin
+      logic [31:0] word[4];
+      if (fd == 0 || $fgets(line, fd) == 0) break;
+      number++;
+      if (skip_line(line)) continue;
+      if ($sscanf(line, "%h %h %h %h", word[0], word[1], word[2], word[3]) != 4) begin
+        note_error($sformatf("jobs.txt line %0d not parsed", number));
+        continue;
+      end
+      desc0.push_back(word[0]);
+      desc1.push_back(word[1]);
+      desc2.push_back(word[2]);
+      desc3.push_back(word[3]);
+    end
+    if (fd != 0) $fclose(fd);
+
+    load_beats(dir, "llr.hex", LLR_BUS_W / 4, 1);
+    load_beats(dir, "expected.hex", RES_W / 4, 0);
+    load_settings(dir);
+    if (llr_first.size() != desc0.size())
+      note_error($sformatf("llr.hex holds %0d packets for %0d jobs", llr_first.size(),
+                           desc0.size()));
+    if (exp_first.size() != (desc_fault >= 0 ? desc_fault : desc0.size()))
+      note_error($sformatf("expected.hex holds %0d packets for %0d jobs", exp_first.size(),
+                           desc0.size()));
+
+    // Soft-buffer faults
+    fd = open_case_file(dir, "faults.txt", 0);
+    number = 0;
+    forever begin
+      string kind;
+      string what;
+      logic [39:0] addr;
+      if (fd == 0 || $fgets(line, fd) == 0) break;
+      number++;
+      if (skip_line(line)) continue;
+      if ($sscanf(line, "%s %h %s", kind, addr, what) != 3 || what != "slverr"
+          || (kind != "read" && kind != "write")) begin
+        note_error($sformatf("faults.txt line %0d not parsed", number));
+        continue;
+      end
+      fault_kind.push_back(kind);
+      fault_addr.push_back(addr);
+    end
+    if (fd != 0) $fclose(fd);
+
+    // Intake jobs
+    fd = open_case_file(dir, "meta.txt", 0);
+    forever begin
+      string word;
+      string key;
+      string name;
+      int job;
+      if (fd == 0 || $fgets(line, fd) == 0) break;
+      if ($sscanf(line, "%s %d %s %s", word, job, key, name) != 4 || word != "job") continue;
+      if (key == "intake") intake_jobs[job] = 1;
+    end
+    if (fd != 0) $fclose(fd);
+
+    lay_out();
+    $display(
+        "case %s: %0d jobs, %0d expected, %0d LLR beats, rings of %0d and %0d entries, %0d host faults",
+        dir, desc0.size(), exp_first.size(), llr_data.size(), ring_size(), cpl_size(),
+        llr_fault_job.size() + result_fault_job.size() + (desc_fault >= 0));
+    clear();
+  endfunction
+
+  // Place packets and result buffers, and map the regions of host memory
+  function automatic void lay_out();
+    addr_t llr_next;
+    addr_t result_next;
+    llr_addr.delete();
+    result_addr.delete();
+    result_size.delete();
+    result_write_fault.delete();
+    u_mem.clear_regions();
+    u_mem.clear_faults();
+
+    // Packets start at random beats so that bursts meet 4 KiB boundaries
+    llr_next = LLR_BASE;
+    result_next = RESULT_BASE;
+    foreach (desc0[job]) begin
+      int beats;
+      llr_next += addr_t'(draw(64)) * LLR_BEAT_BYTES;
+      llr_addr.push_back(llr_next);
+      llr_next += addr_t'(llr_beats[job]) * LLR_BEAT_BYTES;
+
+      // Every other buffer starts in the upper half of a beat
+      beats = job < exp_beats.size() ? exp_beats[job] : 4;
+      result_size.push_back(result_size_given.exists(job) ? result_size_given[job] :
+                                beats * ENTRY_BYTES);
+      result_next += addr_t'(job % 2) * ENTRY_BYTES;
+      result_addr.push_back(result_next);
+      result_next += addr_t'(result_size[job]) + 2 * LLR_BEAT_BYTES;
+      result_next = (result_next + 63) & ~addr_t'(63);
+    end
+    u_mem.add_region("ring", RING_BASE, longint'(DESC_BYTES) << ring_log2, 1, 0);
+    u_mem.add_region("completions", CPL_BASE, longint'(ENTRY_BYTES) << cpl_log2, 0, 1);
+    u_mem.add_region("llr", LLR_BASE, AREA_BYTES, 1, 0);
+    u_mem.add_region("results", RESULT_BASE, AREA_BYTES, 0, 1);
+
+    // Host faults
+    foreach (llr_fault_job[i])
+      u_mem.add_read_beat_fault(llr_addr[llr_fault_job[i]] + addr_t'(llr_fault_beat[i]) *
+                                LLR_BEAT_BYTES);
+    foreach (result_fault_job[i]) begin
+      u_mem.add_write_beat_fault(result_addr[result_fault_job[i]] +
+                                 addr_t'(result_fault_beat[i]) * ENTRY_BYTES);
+      result_write_fault[result_fault_job[i]] = 1;
+    end
+    if (desc_fault >= 0)
+      u_mem.add_read_beat_fault(RING_BASE + addr_t'(desc_fault % ring_size()) * DESC_BYTES);
+  endfunction
+
+  // Fill host memory for a pass: packets in, result buffers and rings erased
+  function automatic void prepare_memory();
+    foreach (desc0[job]) begin
+      for (int b = 0; b < llr_beats[job]; b++)
+        u_mem.poke(llr_addr[job] + addr_t'(b) * LLR_BEAT_BYTES, llr_data[llr_first[job]+b]);
+      u_mem.erase(result_addr[job] - ENTRY_BYTES, longint'(result_size[job]) + 4 * ENTRY_BYTES);
+    end
+    u_mem.erase(RING_BASE, longint'(DESC_BYTES) << ring_log2);
+    u_mem.erase(CPL_BASE, longint'(ENTRY_BYTES) << cpl_log2);
+  endfunction
+
+  // 32-byte views of host memory
+  function automatic res_beat_t peek_entry(addr_t address);
+    beat_t beat;
+    beat = u_mem.peek(address);
+    return address[5] ? beat[511:256] : beat[255:0];
+  endfunction
+
+  function automatic res_beat_t fill_entry(addr_t address);
+    beat_t beat;
+    beat = u_mem.fill_pattern(address >> 6);
+    return address[5] ? beat[511:256] : beat[255:0];
+  endfunction
+
+  function automatic bit entry_written(addr_t address);
+    return u_mem.written(address) && peek_entry(address) != fill_entry(address);
+  endfunction
+
+  // Register access
+
+  task automatic reg_write(input logic [11:0] addr, input logic [31:0] data,
+                           input bit expect_error);
+    bit error;
+    u_apb.write(addr, data, error);
+    if (error != expect_error)
+      note_error($sformatf("APB write 0x%h to 0x%h: PSLVERR %0d, expected %0d", data, addr, error,
+                           expect_error));
+  endtask
+
+  task automatic reg_read(input logic [11:0] addr, output logic [31:0] data);
+    bit error;
+    u_apb.read(addr, data, error);
+    if (error) note_error($sformatf("APB read of 0x%h: PSLVERR", addr));
+  endtask
+
+  // Configuration, rings and interrupt enables, then CTRL.ENABLE
+  task automatic apply_config();
+    bit ctrl_written;
+    ctrl_written = 0;
+    foreach (config_addr[i]) begin
+      if (config_addr[i] == REG_CTRL) begin
+        ctrl_written = 1;
+        if (hold_enable) continue;
+      end
+      reg_write(config_addr[i], config_data[i], 0);
+      if (config_addr[i] == REG_IRQ_ENABLE) irq_enable = config_data[i];
+    end
+    reg_write(REG_RING_BASE_LO, RING_BASE[31:0], 0);
+    reg_write(REG_RING_BASE_HI, 32'(RING_BASE[39:32]), 0);
+    reg_write(REG_RING_SIZE, 32'(ring_log2), 0);
+    reg_write(REG_CPL_BASE_LO, CPL_BASE[31:0], 0);
+    reg_write(REG_CPL_BASE_HI, 32'(CPL_BASE[39:32]), 0);
+    reg_write(REG_CPL_SIZE, 32'(cpl_log2), 0);
+    irq_enable[IRQ_COMPLETION] = 1;
+    reg_write(REG_IRQ_ENABLE, irq_enable, 0);
+    ctrl_enable = 1;
+    if (!hold_enable && !ctrl_written) reg_write(REG_CTRL, 32'h1 << CTRL_ENABLE, 0);
+  endtask
+
+  // Descriptor of a job, with junk in every ignored field
+  function automatic beat_t descriptor(int job);
+    beat_t beat;
+    logic [63:0] llr_word;
+    logic [63:0] result_word;
+    beat = '0;
+    if (junk) for (int i = 0; i < LLR_BUS_W / 32; i++) beat[32*i+:32] = random_word();
+    llr_word = 64'(llr_addr[job]);
+    result_word = 64'(result_addr[job]);
+    if (junk) begin
+      llr_word[63:40] = 24'(draw(1 << 24));
+      llr_word[5:0] = 6'(draw(64));
+      result_word[63:40] = 24'(draw(1 << 24));
+      result_word[4:0] = 5'(draw(32));
+    end
+    beat[31:0] = desc0[job];
+    beat[63:32] = desc1[job];
+    beat[95:64] = desc2[job];
+    beat[127:96] = desc3[job];
+    beat[191:128] = llr_word;
+    beat[255:192] = result_word;
+    beat[287:256] = 32'(result_size[job]);
+    return beat;
+  endfunction
+
+  // Write descriptors while the ring has room, then advance RING_HEAD
+  task automatic produce_loop();
+    int modulus;
+    modulus = 2 << ring_log2;
+    forever begin
+      logic [31:0] tail;
+      int free;
+      int count;
+      if (produced >= desc0.size()) begin
+        @(posedge clk);
+        continue;
+      end
+      reg_read(REG_RING_TAIL, tail);
+      tail_seen += (int'(tail) - tail_seen % modulus + modulus) % modulus;
+      if (tail_seen > head_count)
+        note_error($sformatf("RING_TAIL %0d passes RING_HEAD %0d", tail, head_count % modulus));
+      free = ring_size() - (head_count - tail_seen);
+      count = free;
+      if (count > desc0.size() - produced) count = desc0.size() - produced;
+      if (count > 1 && draw(2) == 0) count = 1 + int'(draw(count));
+      if (count > 0) begin
+        for (int i = 0; i < count; i++) begin
+          u_mem.poke(RING_BASE + addr_t'((produced + i) % ring_size()) * DESC_BYTES,
+                     descriptor(produced + i));
+        end
+        produced += count;
+        head_count = produced;
+        reg_write(REG_RING_HEAD, 32'(head_count % modulus), 0);
+      end
+      repeat (10 + draw(60)) @(posedge clk);
+    end
+  endtask
+
+  // Expected completion entry of a result
+  function automatic res_beat_t expected_entry(int job);
+    res_beat_t entry;
+    entry = exp_data[exp_first[job]+exp_beats[job]-1];
+    entry[FLAG_TRUNCATED] = exp_beats[job] * ENTRY_BYTES > result_size[job];
+    entry[FLAG_WRITE_ERROR] = result_write_fault.exists(job);
+    entry[ENTRY_TAG_LSB+:16] = desc3[job][31:16];
+    entry[ENTRY_KIND_LSB+:4] = 4'(KIND_RESULT);
+    return entry;
+  endfunction
+
+  // Compare a result buffer and its completion entry with the expected packet
+  function automatic void check_result(int job, res_beat_t entry);
+    res_beat_t expected;
+    res_beat_t mask;
+    int keep;
+    addr_t start;
+    addr_t after;
+    expected = expected_entry(job);
+    mask = '1;
+    mask[TRAILER_EPOCH_LSB+:8] = '0;
+    if ((entry & mask) != (expected & mask)) begin
+      note_error($sformatf("job %0d completion entry expected %h got %h", job, expected & mask,
+                           entry & mask));
+      return;
+    end
+    keep = result_size[job] / ENTRY_BYTES;
+    if (keep > exp_beats[job]) keep = exp_beats[job];
+    start = result_addr[job];
+    for (int b = 0; b < keep; b++) begin
+      res_beat_t got;
+      addr_t address;
+      address = start + addr_t'(b) * ENTRY_BYTES;
+      expected = exp_data[exp_first[job]+b];
+      got = peek_entry(address);
+      mask = '1;
+      if (b == 0) begin
+        mask[12:8]  = '0;
+        mask[23:16] = '0;
+      end
+      if (b == exp_beats[job] - 1) mask[TRAILER_EPOCH_LSB+:8] = '0;
+
+      // A faulted write leaves its 64-byte beat undefined
+      if (result_write_fault.exists(job)) begin
+        bit faulted;
+        faulted = 0;
+        foreach (result_fault_job[i])
+          if (result_fault_job[i] == job
+              && ((start + addr_t'(result_fault_beat[i]) * ENTRY_BYTES) >> 6) == (address >> 6))
+            faulted = 1;
+        if (faulted) continue;
+      end
+      if ((got & mask) != (expected & mask)) begin
+        note_error($sformatf("job %0d result beat %0d expected %h got %h", job, b,
+                             expected & mask, got & mask));
+        return;
+      end
+      if (b == 0 && got[12:8] != 5'(job))
+        note_error($sformatf("job %0d result carries handle %0d, queued as %0d", job, got[12:8],
+                             job % JOBS));
+    end
+
+    // No byte written around the buffer's written beats
+    if (start[5] && entry_written(start - ENTRY_BYTES))
+      note_error($sformatf("job %0d: the 32 bytes before the result buffer were written", job));
+    after = start + addr_t'(keep) * ENTRY_BYTES;
+    if (entry_written(after) || entry_written(after + ENTRY_BYTES)
+        || entry_written(after + 2 * ENTRY_BYTES))
+      note_error($sformatf(
+                 "job %0d: bytes written past beat %0d of its result buffer of %0d bytes", job,
+                 keep, result_size[job]));
+  endfunction
+
+  function automatic void release_job(int job, int epoch);
+    if (job_released.exists(job)) begin
+      note_error($sformatf("job %0d released twice", job));
+      return;
+    end
+    job_released[job] = 1;
+    released++;
+    $display("[%0d] job %0d released, epoch %0d", now, job, epoch);
+  endfunction
+
+  // Handle one completion entry
+  function automatic void take_entry(res_beat_t entry);
+    int kind;
+    int epoch;
+    kind  = int'(entry[ENTRY_KIND_LSB+:4]);
+    epoch = int'(entry[23:16]);
+    entries_seen++;
+    case (kind)
+      KIND_RESULT: begin
+        int job;
+        job = next_job++;
+        saw_result = 1;
+        if (job >= expected_jobs()) begin
+          note_error($sformatf("completion of a result with no job expected (entry %0d)",
+                               entries_seen - 1));
+          return;
+        end
+        if (entry[ENTRY_TAG_LSB+:16] != desc3[job][31:16]) begin
+          note_error($sformatf("result entry carries tag 0x%h, expected job %0d with tag 0x%h",
+                               entry[ENTRY_TAG_LSB+:16], job, desc3[job][31:16]));
+          return;
+        end
+        check_result(job, entry);
+        if (entry[1:0] == 2'(OUTCOME_DECODED)) begin
+          waiting_job.push_back(job);
+          waiting_epoch.push_back(int'(entry[TRAILER_EPOCH_LSB+:8]));
+          if (int'(entry[TRAILER_EPOCH_LSB+:8]) == last_commit)
+            note_error($sformatf("job %0d result in epoch %0d after its commit", job,
+                                 last_commit));
+        end else begin
+          if (entry[1:0] == 2'(OUTCOME_REJECTED)) rejects++;
+          release_job(job, -1);
+        end
+      end
+      KIND_COMMIT: begin
+        int kept_job[$];
+        int kept_epoch[$];
+        bit found;
+        found = 0;
+        saw_commit = 1;
+        commits++;
+        if (entry[255:224] != {4'd0, 4'(KIND_COMMIT), 24'd0} || entry[223:24] != '0)
+          note_error($sformatf("commit entry %h has nonzero reserved bits", entry));
+        foreach (waiting_job[i]) begin
+          if (waiting_epoch[i] == epoch) begin
+            release_job(waiting_job[i], epoch);
+            found = 1;
+          end else begin
+            if (!found)
+              note_error($sformatf("commit of epoch %0d before older epoch %0d", epoch,
+                                   waiting_epoch[i]));
+            kept_job.push_back(waiting_job[i]);
+            kept_epoch.push_back(waiting_epoch[i]);
+          end
+        end
+        waiting_job  = kept_job;
+        waiting_epoch = kept_epoch;
+        last_commit  = epoch;
+        $display("[%0d] commit epoch %0d", now, epoch);
+      end
+      KIND_ABORT: note_error($sformatf("abort entry for epochs %0d to %0d with no lane fault",
+                                       entry[39:32], epoch));
+      default: note_error($sformatf("completion entry of unknown kind %0d: %h", kind, entry));
+    endcase
+  endfunction
+
+  // Read completion entries up to CPL_HEAD, then advance CPL_TAIL
+  task automatic consume_loop();
+    int modulus;
+    longint unsigned first_pending;
+    modulus = 2 << cpl_log2;
+    first_pending = 0;
+    forever begin
+      logic [31:0] head;
+      int pending;
+      repeat (8 + draw(40)) @(posedge clk);
+      reg_read(REG_CPL_HEAD, head);
+      pending = (int'(head) - cpl_tail_count % modulus + modulus) % modulus;
+      if (pending > cpl_size())
+        note_error($sformatf("CPL_HEAD %0d is %0d entries ahead of CPL_TAIL %0d", head, pending,
+                             cpl_tail_count % modulus));
+      if (pending == 0) continue;
+
+      // A slow host drains only a full ring, and only after a delay
+      if (cpl_delay > 0) begin
+        if (first_pending == 0) first_pending = now;
+        if (pending < cpl_size() || now - first_pending < longint'(cpl_delay)) continue;
+        first_pending = 0;
+      end
+      for (int i = 0; i < pending; i++) begin
+        take_entry(peek_entry(CPL_BASE + addr_t'((cpl_tail_count + i) % cpl_size()) *
+                              ENTRY_BYTES));
+      end
+      cpl_tail_count += pending;
+      reg_write(REG_CPL_TAIL, 32'(cpl_tail_count % modulus), 0);
+      if (released == expected_jobs() && waiting_job.size() == 0) finished = 1;
+    end
+  endtask
+
+  // Full descriptor ring: 32 jobs queued with CTRL.ENABLE clear, the ring full
+  task automatic hold_loop();
+    logic [31:0] tail;
+    if (!hold_enable) forever @(posedge clk);
+    while (produced < JOBS + ring_size()) @(posedge clk);
+    repeat (400) @(posedge clk);
+    reg_read(REG_RING_TAIL, tail);
+    if (int'(tail) != JOBS % (2 << ring_log2) || head_count - JOBS != ring_size())
+      note_error($sformatf(
+                 "full ring with CTRL.ENABLE clear: RING_TAIL %0d, %0d descriptors written, expected tail %0d and %0d waiting",
+                 tail, head_count, JOBS % (2 << ring_log2), ring_size()));
+    if (entries_seen != 0) note_error("completion entries with CTRL.ENABLE clear");
+    $display("[%0d] descriptor ring full: %0d queued, %0d waiting, enabling", now, int'(tail),
+             head_count - JOBS);
+    reg_write(REG_CTRL, 32'h1 << CTRL_ENABLE, 0);
+    forever @(posedge clk);
+  endtask
+
+  // Traffic on the host port
+  wire ar_take = host.arvalid && host.arready;
+  wire aw_take = host.awvalid && host.awready;
+  wire r_take = host.rvalid && host.rready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      desc_read_count = 0;
+      cpl_write_count = 0;
+      llr_job = 0;
+      llr_beat = 0;
+      read_job.delete();
+    end else begin
+      if (ar_take) begin
+        string region;
+        int beats;
+        region = u_mem.region_name(host.araddr);
+        beats  = int'(host.arlen) + 1;
+        if (region == "ring") begin
+          // Descriptors are read in ring order and never past RING_HEAD
+          if (host.araddr != RING_BASE + addr_t'(desc_read_count % ring_size()) * DESC_BYTES)
+            note_error($sformatf("descriptor read at 0x%h, expected entry %0d", host.araddr,
+                                 desc_read_count % ring_size()));
+          if (desc_read_count + beats > head_count)
+            note_error($sformatf("descriptor read of entries %0d to %0d with RING_HEAD at %0d",
+                                 desc_read_count, desc_read_count + beats - 1, head_count));
+          desc_read_count += beats;
+          for (int i = 0; i < beats; i++) read_job.push_back(-1);
+        end else if (region == "llr") begin
+          int job;
+          int beat;
+          job  = llr_job;
+          beat = llr_beat;
+
+          // A job whose packet met a read error may leave the rest unread
+          if (job < desc0.size() && beat > 0 && host.araddr == llr_addr[(job + 1) % desc0.size()]
+              && job + 1 < desc0.size()) begin
+            bit faulted;
+            faulted = 0;
+            foreach (llr_fault_job[i]) if (llr_fault_job[i] == job) faulted = 1;
+            if (faulted) begin
+              job  = job + 1;
+              beat = 0;
+            end
+          end
+          if (job >= desc0.size() || host.araddr != llr_addr[job] + addr_t'(beat) * LLR_BEAT_BYTES
+              || beat + beats > llr_beats[job])
+            note_error($sformatf("LLR read at 0x%h of %0d beats, expected job %0d beat %0d",
+                                 host.araddr, beats, job, beat));
+          if (job >= expected_jobs())
+            note_error($sformatf("LLR read for job %0d, which is never queued", job));
+          for (int i = 0; i < beats; i++) read_job.push_back(job);
+          beat += beats;
+          if (job < desc0.size() && beat >= llr_beats[job]) begin
+            job++;
+            beat = 0;
+          end
+          llr_job  = job;
+          llr_beat = beat;
+        end else begin
+          for (int i = 0; i < beats; i++) read_job.push_back(-1);
+        end
+      end
+
+      // Completion entries go to the next slot, never into a full ring
+      if (aw_take && u_mem.region_name(host.awaddr) == "completions") begin
+        addr_t slot;
+        slot = CPL_BASE + addr_t'(cpl_write_count % cpl_size()) * ENTRY_BYTES;
+        if (host.awaddr != (slot & ~addr_t'(63)))
+          note_error($sformatf("completion write at 0x%h, expected entry %0d at 0x%h",
+                               host.awaddr, cpl_write_count % cpl_size(), slot));
+        if (cpl_write_count + 1 - cpl_tail_count > cpl_size())
+          note_error($sformatf("completion entry %0d written with CPL_TAIL at %0d in a ring of %0d",
+                               cpl_write_count, cpl_tail_count, cpl_size()));
+        cpl_write_count++;
+      end
+
+      // Time the LLR beats of each job
+      if (r_take) begin
+        int job;
+        if (read_job.size() == 0) begin
+          note_error("host R beat with no read outstanding");
+        end else begin
+          job = read_job.pop_front();
+          if (job >= 0) begin
+            if (!llr_start.exists(job)) llr_start[job] = now;
+            llr_end[job] = now;
+            llr_beats_read++;
+          end
+        end
+      end
+    end
+  end
+
+  // Run the case until every expected job is released or a stop is requested
+  task automatic run();
+    prepare_memory();
+    apply_config();
+    fork
+      begin
+        fork
+          produce_loop();
+          consume_loop();
+          hold_loop();
+          while (!finished && !stop_request) @(posedge clk);
+        join_any
+        disable fork;
+      end
+    join
+  endtask
+
+  // Closing checks
+
+  task automatic closing_checks(bit memory_errors);
+    logic [31:0] value;
+    logic [31:0] expected;
+    int ring_modulus;
+    int cpl_modulus;
+    ring_modulus = 2 << ring_log2;
+    cpl_modulus = 2 << cpl_log2;
+
+    // Take entries written after the last release, which may only be commits
+    repeat (500) @(posedge clk);
+    reg_read(REG_CPL_HEAD, value);
+    for (int i = 0; i < (int'(value) - cpl_tail_count % cpl_modulus + cpl_modulus) % cpl_modulus;
+         i++) begin
+      take_entry(peek_entry(CPL_BASE + addr_t'((cpl_tail_count + i) % cpl_size()) * ENTRY_BYTES));
+    end
+    cpl_tail_count += (int'(value) - cpl_tail_count % cpl_modulus + cpl_modulus) % cpl_modulus;
+    reg_write(REG_CPL_TAIL, 32'(cpl_tail_count % cpl_modulus), 0);
+    if (waiting_job.size() != 0)
+      note_error($sformatf("%0d decoded results wait for a commit at the end", waiting_job.size()));
+
+    // Rings: a descriptor error leaves RING_TAIL at the failing entry
+    reg_read(REG_RING_TAIL, value);
+    if (int'(value) != expected_jobs() % ring_modulus)
+      note_error($sformatf("RING_TAIL %0d at the end, expected %0d", value,
+                           expected_jobs() % ring_modulus));
+    reg_read(REG_CPL_HEAD, value);
+    if (int'(value) != cpl_tail_count % cpl_modulus)
+      note_error($sformatf("CPL_HEAD %0d at the end, %0d entries taken", value, cpl_tail_count));
+    if (next_job != expected_jobs())
+      note_error($sformatf("%0d result entries for %0d expected jobs", next_job, expected_jobs()));
+    reg_read(REG_STATUS, value);
+    if (value[5:0] != 0 || value[14:12] != 0)
+      note_error($sformatf("STATUS 0x%h at the end: jobs or epochs outstanding", value));
+
+    // Interrupt status of both variants' bits and the lookaside bits
+    reg_read(REG_IRQ_STATUS, value);
+    expected = '0;
+    expected[IRQ_RESULT] = saw_result;
+    expected[IRQ_COMMIT] = saw_commit;
+    expected[IRQ_SB_ERROR] = memory_errors;
+    expected[IRQ_REJECT] = rejects > 0;
+    expected[IRQ_DESC_ERROR] = desc_fault >= 0;
+    expected[IRQ_COMPLETION] = entries_seen > 0;
+    if ((value & 32'hF7) != expected)
+      note_error($sformatf("IRQ_STATUS 0x%h, expected 0x%h in bits 7 to 4 and 2 to 0", value,
+                           expected));
+    @(posedge clk);
+    if (irq != |(value & irq_enable))
+      note_error($sformatf("irq %0d with IRQ_STATUS 0x%h and IRQ_ENABLE 0x%h", irq, value,
+                           irq_enable));
+    reg_write(REG_IRQ_STATUS, value, 0);
+    reg_read(REG_IRQ_STATUS, value);
+    if (value != '0) note_error($sformatf("IRQ_STATUS 0x%h after clearing", value));
+    repeat (2) @(posedge clk);
+    if (irq) note_error("irq high with IRQ_STATUS clear");
+  endtask
+
+endmodule

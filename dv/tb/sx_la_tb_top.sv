@@ -1,0 +1,422 @@
+// Lookaside top-level testbench
+
+module sx_la_tb_top;
+  import sx_tb_pkg::*;
+
+  localparam int RESET_CYCLES = 8;
+  localparam int RESET_MIN = 4;
+
+  // Lookaside register map for the register checks
+  localparam logic [11:0] REG_RING_SIZE = 12'h068;
+  localparam logic [11:0] REG_RING_HEAD = 12'h06C;
+  localparam logic [11:0] REG_RING_TAIL = 12'h070;
+  localparam logic [11:0] REG_CPL_SIZE = 12'h07C;
+  localparam logic [11:0] REG_CPL_HEAD = 12'h080;
+  localparam logic [11:0] REG_CPL_TAIL = 12'h084;
+  localparam int LOG2_MAX = 10;
+
+  logic clk;
+  logic rst_n;
+  logic rst_n_next;
+  logic irq;
+
+  sx_apb_if apb_if ();
+  sx_axi_if sb_if ();
+  sx_axi_if host_if ();
+
+  sx_ldpc_lookaside u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .irq          (irq),
+      .apb_paddr    (apb_if.paddr),
+      .apb_psel     (apb_if.psel),
+      .apb_penable  (apb_if.penable),
+      .apb_pwrite   (apb_if.pwrite),
+      .apb_pwdata   (apb_if.pwdata),
+      .apb_pstrb    (apb_if.pstrb),
+      .apb_pprot    (apb_if.pprot),
+      .apb_prdata   (apb_if.prdata),
+      .apb_pready   (apb_if.pready),
+      .apb_pslverr  (apb_if.pslverr),
+      .m_sb_awid      (sb_if.awid),
+      .m_sb_awaddr    (sb_if.awaddr),
+      .m_sb_awlen     (sb_if.awlen),
+      .m_sb_awsize    (sb_if.awsize),
+      .m_sb_awburst   (sb_if.awburst),
+      .m_sb_awcache   (sb_if.awcache),
+      .m_sb_awprot    (sb_if.awprot),
+      .m_sb_awvalid   (sb_if.awvalid),
+      .m_sb_awready   (sb_if.awready),
+      .m_sb_wdata     (sb_if.wdata),
+      .m_sb_wstrb     (sb_if.wstrb),
+      .m_sb_wlast     (sb_if.wlast),
+      .m_sb_wvalid    (sb_if.wvalid),
+      .m_sb_wready    (sb_if.wready),
+      .m_sb_bid       (sb_if.bid),
+      .m_sb_bresp     (sb_if.bresp),
+      .m_sb_bvalid    (sb_if.bvalid),
+      .m_sb_bready    (sb_if.bready),
+      .m_sb_arid      (sb_if.arid),
+      .m_sb_araddr    (sb_if.araddr),
+      .m_sb_arlen     (sb_if.arlen),
+      .m_sb_arsize    (sb_if.arsize),
+      .m_sb_arburst   (sb_if.arburst),
+      .m_sb_arcache   (sb_if.arcache),
+      .m_sb_arprot    (sb_if.arprot),
+      .m_sb_arvalid   (sb_if.arvalid),
+      .m_sb_arready   (sb_if.arready),
+      .m_sb_rid       (sb_if.rid),
+      .m_sb_rdata     (sb_if.rdata),
+      .m_sb_rresp     (sb_if.rresp),
+      .m_sb_rlast     (sb_if.rlast),
+      .m_sb_rvalid    (sb_if.rvalid),
+      .m_sb_rready    (sb_if.rready),
+      .m_host_awid      (host_if.awid),
+      .m_host_awaddr    (host_if.awaddr),
+      .m_host_awlen     (host_if.awlen),
+      .m_host_awsize    (host_if.awsize),
+      .m_host_awburst   (host_if.awburst),
+      .m_host_awcache   (host_if.awcache),
+      .m_host_awprot    (host_if.awprot),
+      .m_host_awvalid   (host_if.awvalid),
+      .m_host_awready   (host_if.awready),
+      .m_host_wdata     (host_if.wdata),
+      .m_host_wstrb     (host_if.wstrb),
+      .m_host_wlast     (host_if.wlast),
+      .m_host_wvalid    (host_if.wvalid),
+      .m_host_wready    (host_if.wready),
+      .m_host_bid       (host_if.bid),
+      .m_host_bresp     (host_if.bresp),
+      .m_host_bvalid    (host_if.bvalid),
+      .m_host_bready    (host_if.bready),
+      .m_host_arid      (host_if.arid),
+      .m_host_araddr    (host_if.araddr),
+      .m_host_arlen     (host_if.arlen),
+      .m_host_arsize    (host_if.arsize),
+      .m_host_arburst   (host_if.arburst),
+      .m_host_arcache   (host_if.arcache),
+      .m_host_arprot    (host_if.arprot),
+      .m_host_arvalid   (host_if.arvalid),
+      .m_host_arready   (host_if.arready),
+      .m_host_rid       (host_if.rid),
+      .m_host_rdata     (host_if.rdata),
+      .m_host_rresp     (host_if.rresp),
+      .m_host_rlast     (host_if.rlast),
+      .m_host_rvalid    (host_if.rvalid),
+      .m_host_rready    (host_if.rready)
+  );
+
+  // Models leave reset one cycle ahead of the block and enter it one cycle
+  // ahead, as in the inline testbench.
+  sx_la_host_model u_host (
+      .clk  (clk),
+      .rst_n(rst_n_next),
+      .irq  (irq),
+      .apb  (apb_if),
+      .host (host_if)
+  );
+
+  sx_axi_mem_bfm u_mem (
+      .clk  (clk),
+      .rst_n(rst_n_next),
+      .axi  (sb_if)
+  );
+
+  // Run options
+  string case_dir;
+  string case_label;
+  int seed;
+  int backpressure;
+  int latency;
+  bit intake;
+  bit reset_test;
+  longint unsigned timeout;
+  longint unsigned rng;
+  bit ended;
+  bit write_faults;
+
+  // Clock, reset and cycle count
+  initial begin
+    clk = 0;
+    rst_n = 0;
+    rst_n_next = 0;
+    ended = 0;
+    cycle = 0;
+  end
+
+  always #2 clk = ~clk;
+
+  always @(posedge clk) begin
+    rst_n <= rst_n_next;
+    cycle <= cycle + 1;
+  end
+
+  // Nothing issued on a manager port before its cause
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_host.head_count == 0 && (host_if.arvalid || host_if.awvalid || host_if.wvalid))
+        note_error("m_host request before RING_HEAD was written");
+      if (u_host.desc_read_count == 0 && (sb_if.awvalid || sb_if.arvalid || sb_if.wvalid))
+        note_error("m_sb request before any descriptor was read");
+    end
+  end
+
+  // Stop on the first error or at the watchdog limit
+  always @(posedge clk) begin
+    if (!ended && error_count > 0) begin
+      if (intake) report_intake();
+      finish_fail(first_error);
+    end
+    if (!ended && cycle >= timeout)
+      finish_fail($sformatf(
+                  "watchdog: no completion after %0d cycles (%0d of %0d jobs released, %0d entries taken)",
+                  cycle, u_host.released, u_host.expected_jobs(), u_host.entries_seen));
+  end
+
+  // Draw from this model's generator
+  function automatic int unsigned draw(int unsigned span);
+    rng = rng_step(rng);
+    return span == 0 ? 0 : rng[63:32] % span;
+  endfunction
+
+  function automatic void print_statistics();
+    $display(
+        "soft buffer: %0d writes (%0d SLVERR), %0d reads (%0d SLVERR), %0d reordered, %0d interleaved, %0d reads outstanding at most, %0d unwritten beats read",
+        u_mem.writes_done, u_mem.write_errors, u_mem.reads_done, u_mem.read_errors,
+        u_mem.reordered, u_mem.interleaved, u_mem.reads_outstanding_max, u_mem.unwritten_beats);
+    $display(
+        "host: %0d writes (%0d SLVERR), %0d reads (%0d SLVERR), %0d reads outstanding at most, %0d unwritten beats read",
+        u_host.u_mem.writes_done, u_host.u_mem.write_errors, u_host.u_mem.reads_done,
+        u_host.u_mem.read_errors, u_host.u_mem.reads_outstanding_max,
+        u_host.u_mem.unwritten_beats);
+    foreach (u_host.u_mem.regions[i])
+      $display("host region %s: %0d beats read, %0d beats written", u_host.u_mem.regions[i].name,
+               u_host.u_mem.regions[i].read_beats, u_host.u_mem.regions[i].write_beats);
+    $display(
+        "host model: %0d descriptors written, %0d read, %0d entries taken, %0d released, %0d commits, %0d APB transfers",
+        u_host.head_count, u_host.desc_read_count, u_host.entries_seen, u_host.released,
+        u_host.commits, u_host.u_apb.transfers);
+  endfunction
+
+  function automatic void finish_fail(string message);
+    ended = 1;
+    print_statistics();
+    $display("FAIL %s %s", case_label, message);
+    $finish;
+  endfunction
+
+  // Reset control
+
+  task automatic enter_reset(int cycles);
+    @(posedge clk);
+    rst_n_next <= 0;
+    repeat (cycles) @(posedge clk);
+    u_host.clear();
+  endtask
+
+  // Leave reset with an APB read in the block's first cycle; both memories
+  // hold their AW, W and AR readies high in that cycle
+  task automatic leave_reset();
+    logic [31:0] id;
+    bit error;
+    fork
+      begin
+        @(posedge clk);
+        rst_n_next <= 1;
+      end
+      u_host.u_apb.read(REG_ID, id, error);
+    join
+    if (error || id != ID_VALUE)
+      note_error($sformatf("first-cycle read of ID: 0x%h, PSLVERR %0d", id, error));
+    $display("[%0d] out of reset, first-cycle ID read 0x%h", cycle, id);
+  endtask
+
+  task automatic expect_access(bit is_write, logic [11:0] addr, logic [31:0] data,
+                               bit expect_error, logic [31:0] expect_value);
+    logic [31:0] value;
+    bit error;
+    if (is_write) u_host.u_apb.write(addr, data, error);
+    else u_host.u_apb.read(addr, value, error);
+    if (error != expect_error || (!is_write && !expect_error && value != expect_value))
+      note_error($sformatf(
+                 "APB %s of 0x%h: 0x%h with PSLVERR %0d, expected 0x%h with PSLVERR %0d",
+                 is_write ? "write" : "read", addr, is_write ? data : value, error, expect_value,
+                 expect_error));
+  endtask
+
+  // Register rules of the lookaside variant, then a reset
+  task automatic check_registers();
+    // Job registers are refused for reads and writes
+    for (int w = 0; w < 4; w++) begin
+      expect_access(1, REG_JOB_DESC0 + 12'(4 * w), 32'h1234_5678, 1, 0);
+      expect_access(0, REG_JOB_DESC0 + 12'(4 * w), 0, 1, 0);
+    end
+    expect_access(1, REG_JOB_PUSH, 32'h1, 1, 0);
+    expect_access(0, REG_JOB_PUSH, 0, 1, 0);
+
+    // Indices written by the block are read-only
+    expect_access(1, REG_RING_TAIL, 32'h3, 1, 0);
+    expect_access(1, REG_CPL_HEAD, 32'h3, 1, 0);
+    expect_access(0, REG_RING_TAIL, 0, 0, 0);
+    expect_access(0, REG_CPL_HEAD, 0, 0, 0);
+
+    // A LOG2 above 10 is stored as 10, and the host indices keep LOG2 + 1 bits
+    expect_access(1, REG_RING_SIZE, 32'd15, 0, 0);
+    expect_access(0, REG_RING_SIZE, 0, 0, 32'(LOG2_MAX));
+    expect_access(1, REG_CPL_SIZE, 32'd2, 0, 0);
+    expect_access(0, REG_CPL_SIZE, 0, 0, 32'd2);
+    expect_access(1, REG_CPL_TAIL, 32'hFFFF_FFFF, 0, 0);
+    expect_access(0, REG_CPL_TAIL, 0, 0, 32'h7);
+    expect_access(1, REG_CPL_TAIL, 32'h0, 0, 0);
+    expect_access(1, REG_RING_SIZE, 32'd0, 0, 0);
+    repeat (200) @(posedge clk);
+    if (u_host.u_mem.ar_accepted + u_host.u_mem.aw_accepted + u_mem.ar_accepted
+        + u_mem.aw_accepted != 0)
+      note_error("host or soft-buffer traffic with no descriptor in the ring");
+    $display("[%0d] register checks done", cycle);
+  endtask
+
+  // Stop the run once LLRs are read and memory traffic is outstanding
+  task automatic stop_mid_traffic();
+    int delay;
+    while (u_host.llr_beats_read == 0 && !u_host.finished) @(posedge clk);
+    for (int i = 0; i < 2000 && (u_host.u_mem.outstanding() == 0 || u_mem.outstanding() == 0)
+         && !u_host.finished; i++)
+      @(posedge clk);
+    delay = int'(draw(16));
+    repeat (delay) @(posedge clk);
+    u_host.stop_request = 1;
+  endtask
+
+  // Intake rate: LLRs of the intake jobs over the cycles from the first to the
+  // last LLR beat of those jobs taken on the host R channel
+  bit reported;
+
+  initial reported = 0;
+
+  function automatic void report_intake();
+    longint unsigned llrs;
+    longint unsigned first;
+    longint unsigned last;
+    int timed;
+    real rate;
+    if (reported) return;
+    reported = 1;
+    llrs  = 0;
+    first = 0;
+    last  = 0;
+    timed = 0;
+    foreach (u_host.desc0[job]) begin
+      longint unsigned count;
+      longint unsigned cycles;
+      if (!u_host.llr_start.exists(job)) continue;
+      count  = longint'(u_host.desc1[job][23:0]);
+      cycles = u_host.llr_end[job] - u_host.llr_start[job] + 1;
+      $display("MEASURE intake job %0d: %0d LLRs in %0d cycles, %.2f LLRs per clock", job, count,
+               cycles, real'(count) / real'(cycles));
+      if (!u_host.intake_jobs.exists(job)) continue;
+      if (timed == 0 || u_host.llr_start[job] < first) first = u_host.llr_start[job];
+      if (u_host.llr_end[job] > last) last = u_host.llr_end[job];
+      llrs += count;
+      timed++;
+    end
+    if (!intake) return;
+    if (timed == 0) begin
+      $display("TARGET intake %s MISSED not measured: no intake job of the case was timed",
+               case_label);
+      return;
+    end
+    rate = real'(llrs) / real'(last - first + 1);
+    $display("MEASURE intake %s: %0d LLRs of %0d jobs in %0d cycles, %.2f LLRs per clock",
+             case_label, llrs, timed, last - first + 1, rate);
+    $display("TARGET intake %s %s %.2f LLRs per clock over %0d LLRs, target 64", case_label,
+             rate >= 64.0 ? "MET" : "MISSED", rate, llrs);
+  endfunction
+
+  // Main sequence
+  initial begin
+    clear_errors();
+    if (!$value$plusargs("case=%s", case_dir)) case_dir = "";
+    case_label = case_dir;
+    void'($value$plusargs("label=%s", case_label));
+    seed = plusarg_int("seed", 1);
+    backpressure = plusarg_int("backpressure", 0);
+    latency = plusarg_int("latency", 200);
+    intake = plusarg_int("intake", 0) != 0;
+    reset_test = plusarg_int("reset_test", 0) != 0;
+    timeout = longint'(plusarg_int("timeout", 2000000));
+    rng = rng_seed(seed, 98);
+    $display(
+        "sx_la_tb_top: case %s, seed %0d, backpressure %0d%%, read latency %0d, intake %0d, reset test %0d",
+        case_dir, seed, backpressure, latency, intake, reset_test);
+    if (case_dir == "") begin
+      $display("FAIL unnamed no +case=DIR given");
+      $finish;
+    end
+
+    // Load the case and its soft-buffer faults
+    u_host.load_case(case_dir);
+    write_faults = 0;
+    foreach (u_host.fault_kind[i]) begin
+      if (u_host.fault_kind[i] == "read") u_mem.add_read_fault(u_host.fault_addr[i]);
+      else begin
+        u_mem.add_write_fault(u_host.fault_addr[i]);
+        write_faults = 1;
+      end
+    end
+
+    // Intake runs: host memory at a fixed latency with no stalls, and only
+    // the soft-buffer write data channel stalled
+    if (intake) begin
+      u_host.u_mem.configure(latency, 0, plusarg_int("write_latency", 16), 0, 0);
+      u_host.u_mem.set_fixed_latency(latency);
+      u_mem.configure(latency, 0, plusarg_int("write_latency", 16), 0, 0);
+      u_mem.set_stalls(0, backpressure, 0, 0, 0);
+    end
+
+    // Passes of the reset test: register rules, a run cut by reset, a full run
+    enter_reset(RESET_CYCLES);
+    for (int pass = reset_test ? 0 : 2; pass < 3; pass++) begin
+      leave_reset();
+      if (pass == 0) begin
+        check_registers();
+      end else begin
+        $display("[%0d] running %0d jobs", cycle, u_host.desc0.size());
+        fork
+          u_host.run();
+          if (pass == 1) stop_mid_traffic();
+        join
+      end
+      if (pass == 1) begin
+        if (u_host.finished) note_error("reset test: the case ended before the reset point");
+        $display(
+            "[%0d] reset in mid-traffic: %0d LLR beats read, %0d host and %0d soft-buffer transfers outstanding, %0d entries taken",
+            cycle, u_host.llr_beats_read, u_host.u_mem.outstanding(), u_mem.outstanding(),
+            u_host.entries_seen);
+      end
+      if (pass < 2) begin
+        enter_reset(RESET_MIN + int'(draw(5)));
+        u_mem.clear_statistics();
+        u_host.u_mem.clear_statistics();
+      end
+    end
+    $display("[%0d] all %0d expected jobs released", cycle, u_host.released);
+
+    // Report the measurement first, so that a failing closing check keeps it
+    report_intake();
+    u_host.closing_checks(u_mem.read_errors + u_mem.write_errors > 0);
+    if (u_mem.unwritten_beats > 0 && !write_faults)
+      note_error($sformatf("%0d soft-buffer beats read that were never written",
+                           u_mem.unwritten_beats));
+    if (u_host.u_mem.unwritten_beats > 0)
+      note_error($sformatf("%0d host beats read that were never written",
+                           u_host.u_mem.unwritten_beats));
+    repeat (4) @(posedge clk);
+    if (error_count > 0) finish_fail(first_error);
+    ended = 1;
+    print_statistics();
+    $display("PASS %s", case_label);
+    $finish;
+  end
+
+endmodule

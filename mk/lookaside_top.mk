@@ -1,0 +1,49 @@
+# Lookaside top-level testbench
+
+TEST_TARGETS += test-lookaside-top
+
+LA_TB_BUILD := $(BUILD)/la_tb
+LA_TB_SIM   := $(LA_TB_BUILD)/obj/sim
+LA_TB_JOBS  ?= $(TB_JOBS)
+LA_TB_FILES := -f rtl/sx_ldpc_lookaside.f $(TB_CHK_F) dv/tb/sx_tb_pkg.sv dv/tb/sx_apb_bfm.sv \
+	dv/tb/sx_axi_mem_bfm.sv dv/tb/sx_port_chk.sv dv/tb/sx_la_host_chk.sv dv/tb/sx_la_chk_bind.sv \
+	dv/tb/sx_la_host_model.sv dv/tb/sx_la_tb_top.sv
+LA_TB_GENERATOR := $(PYTHON) dv/tb/gen_la_cases.py --out {out} --suite {suite}
+
+.PHONY: test-lookaside-top test-lookaside-top-long la-tb-build
+
+# Build the lookaside testbench; a build newer than every source is kept
+la-tb-build:
+	@mkdir -p $(LA_TB_BUILD)
+	@if [ -x $(LA_TB_SIM) ] && [ -z "$$(find rtl dv/tb mk -type f -newer $(LA_TB_SIM) | head -1)" ]; then \
+		echo "la-tb-build: $(LA_TB_SIM) is newer than every source, kept"; \
+	else \
+		rm -rf $(LA_TB_BUILD)/obj; \
+		echo "la-tb-build: building sx_la_tb_top on rtl/sx_ldpc_lookaside.f"; \
+		if ! $(VERILATOR) $(TB_TOP_FLAGS) -Mdir $(LA_TB_BUILD)/obj -o sim $(LA_TB_FILES) \
+			--top-module sx_la_tb_top > $(LA_TB_BUILD)/build.log 2>&1; then \
+			tail -20 $(LA_TB_BUILD)/build.log; \
+			rm -f $(LA_TB_SIM); \
+		fi; \
+	fi
+
+# Run a lookaside test list: $(call la_tb_run,LIST,NAME,WALL_SECONDS)
+define la_tb_run
+	@mkdir -p $(RESULTS)
+	@if [ -x $(LA_TB_SIM) ]; then \
+		$(PYTHON) dv/tb/run_cases.py --sim $(LA_TB_SIM) --tests $(1) \
+			--cases $(LA_TB_BUILD)/$(2)/cases --generator "$(LA_TB_GENERATOR)" \
+			--logs $(LA_TB_BUILD)/$(2)/logs --results $(RESULTS)/$(2).txt --jobs $(LA_TB_JOBS) \
+			--timeout $(3); \
+	else \
+		echo "FAIL la_tb_build see $(LA_TB_BUILD)/build.log" > $(RESULTS)/$(2).txt; \
+		exit 1; \
+	fi
+endef
+
+test-lookaside-top: la-tb-build
+	$(call la_tb_run,dv/tb/lookaside_tests.txt,test-lookaside-top,900)
+
+# The whole base-graph and HARQ suites, outside CI
+test-lookaside-top-long: la-tb-build
+	$(call la_tb_run,dv/tb/lookaside_long_tests.txt,test-lookaside-top-long,3600)
