@@ -12,10 +12,12 @@ LA_TB_GENERATOR := $(PYTHON) dv/tb/gen_la_cases.py --out {out} --suite {suite}
 
 .PHONY: test-lookaside-top test-lookaside-top-long la-tb-build
 
-# Build the lookaside testbench; a build newer than every source is kept
+# Build the lookaside testbench; a build newer than every SystemVerilog source,
+# file list and make fragment is kept
 la-tb-build:
 	@mkdir -p $(LA_TB_BUILD)
-	@if [ -x $(LA_TB_SIM) ] && [ -z "$$(find rtl dv/tb mk -type f -newer $(LA_TB_SIM) | head -1)" ]; then \
+	@if [ -x $(LA_TB_SIM) ] && [ -z "$$(find rtl dv/tb mk -type f \( -name '*.sv' -o -name '*.f' \
+		-o -name '*.mk' \) -newer $(LA_TB_SIM) | head -1)" ]; then \
 		echo "la-tb-build: $(LA_TB_SIM) is newer than every source, kept"; \
 	else \
 		rm -rf $(LA_TB_BUILD)/obj; \

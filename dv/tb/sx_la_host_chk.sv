@@ -44,7 +44,7 @@ module sx_la_host_chk (
   localparam int MAX_LEN = 15;
 
   // Reset seen at the last edge
-  logic reset_seen_q;
+  logic reset_seen_q = 1'b0;
 
   always_ff @(posedge clk) reset_seen_q <= !rst_n;
 

@@ -131,10 +131,17 @@ module sx_la_host_model #(
   // Descriptor junk written into the ignored fields
   bit junk;
 
+  // Negative run: change one payload byte of the first result buffer in
+  // host memory before it is compared
+  bit corrupt_result;
+  bit corrupted;
+
   initial begin
     now = 0;
     rng = rng_seed(plusarg_int("seed", 1), SALT);
     junk = plusarg_int("junk", 1) != 0;
+    corrupt_result = 0;
+    corrupted = 0;
     ring_log2 = 4;
     cpl_log2 = 4;
     clear();
@@ -280,7 +287,12 @@ module sx_la_host_model #(
       if (fd == 0 || $fgets(line, fd) == 0) break;
       number++;
       if (skip_line(line)) continue;
-      fields = $sscanf(line, "%s %d %d", key, first, second);
+      // The simulator's $sscanf counts no field when the line ends early, so each
+      // form is scanned with its own field count
+      if ($sscanf(line, "%s", key) != 1) begin
+        note_error($sformatf("lookaside.txt line %0d not parsed", number));
+        continue;
+      end
       if (key == "host_fault") begin
         fields = $sscanf(line, "%s %s %d %d", key, kind, first, second);
         if (fields == 4 && kind == "llr") begin
@@ -294,12 +306,17 @@ module sx_la_host_model #(
         end else begin
           note_error($sformatf("lookaside.txt line %0d not parsed", number));
         end
-      end else if (key == "ring_log2" && fields == 2) ring_log2 = first;
-      else if (key == "cpl_log2" && fields == 2) cpl_log2 = first;
-      else if (key == "hold_enable" && fields == 2) hold_enable = first != 0;
-      else if (key == "cpl_delay" && fields == 2) cpl_delay = first;
-      else if (key == "result_size" && fields == 3) result_size_given[first] = second;
-      else note_error($sformatf("lookaside.txt line %0d not parsed", number));
+      end else if (key == "result_size") begin
+        if ($sscanf(line, "%s %d %d", key, first, second) == 3) result_size_given[first] = second;
+        else note_error($sformatf("lookaside.txt line %0d not parsed", number));
+      end else begin
+        fields = $sscanf(line, "%s %d", key, first);
+        if (fields == 2 && key == "ring_log2") ring_log2 = first;
+        else if (fields == 2 && key == "cpl_log2") cpl_log2 = first;
+        else if (fields == 2 && key == "hold_enable") hold_enable = first != 0;
+        else if (fields == 2 && key == "cpl_delay") cpl_delay = first;
+        else note_error($sformatf("lookaside.txt line %0d not parsed", number));
+      end
     end
     if (fd != 0) $fclose(fd);
   endfunction
@@ -615,6 +632,13 @@ module sx_la_host_model #(
     keep = result_size[job] / ENTRY_BYTES;
     if (keep > exp_beats[job]) keep = exp_beats[job];
     start = result_addr[job];
+    if (corrupt_result && !corrupted && keep > 2) begin
+      beat_t beat;
+      beat = u_mem.peek(start + ENTRY_BYTES);
+      beat[(start[5] ? 0 : 256)+3] ^= 1'b1;
+      u_mem.poke(start + ENTRY_BYTES, beat);
+      corrupted = 1;
+    end
     for (int b = 0; b < keep; b++) begin
       res_beat_t got;
       addr_t address;

@@ -151,13 +151,43 @@ module sx_la_tb_top;
     cycle <= cycle + 1;
   end
 
-  // Nothing issued on a manager port before its cause
+  // Nothing issued on a manager port before its cause, counted from the
+  // block's own reset
+  bit head_written;
+  bit descriptor_read;
+
   always @(posedge clk) begin
-    if (rst_n) begin
-      if (u_host.head_count == 0 && (host_if.arvalid || host_if.awvalid || host_if.wvalid))
+    if (!rst_n) begin
+      head_written <= 0;
+      descriptor_read <= 0;
+    end else begin
+      if (u_host.head_count > 0) head_written <= 1;
+      if (host_if.arvalid && host_if.arready && u_host.u_mem.region_name(host_if.araddr) == "ring")
+        descriptor_read <= 1;
+      if (!head_written && (host_if.arvalid || host_if.awvalid || host_if.wvalid))
         note_error("m_host request before RING_HEAD was written");
-      if (u_host.desc_read_count == 0 && (sb_if.awvalid || sb_if.arvalid || sb_if.wvalid))
+      if (!descriptor_read && (sb_if.awvalid || sb_if.arvalid || sb_if.wvalid))
         note_error("m_sb request before any descriptor was read");
+    end
+  end
+
+  // Testbench faults for the negative runs (+break=NAME): a dropped host
+  // write address, or a result buffer beat changed in host memory
+  string break_name;
+  bit broken;
+
+  initial begin
+    if (!$value$plusargs("break=%s", break_name)) break_name = "";
+    broken = 0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && !broken && break_name == "host_aw_drop" && u_dut.m_host_awvalid
+        && !u_dut.m_host_awready) begin
+      broken = 1;
+      force u_dut.m_host_awvalid = 1'b0;
+      @(posedge clk);
+      release u_dut.m_host_awvalid;
     end
   end
 
@@ -356,6 +386,7 @@ module sx_la_tb_top;
 
     // Load the case and its soft-buffer faults
     u_host.load_case(case_dir);
+    u_host.corrupt_result = break_name == "result_data";
     write_faults = 0;
     foreach (u_host.fault_kind[i]) begin
       if (u_host.fault_kind[i] == "read") u_mem.add_read_fault(u_host.fault_addr[i]);
@@ -411,6 +442,9 @@ module sx_la_tb_top;
     if (u_host.u_mem.unwritten_beats > 0)
       note_error($sformatf("%0d host beats read that were never written",
                            u_host.u_mem.unwritten_beats));
+    if (break_name == "result_data") broken = u_host.corrupted;
+    if (break_name != "" && !broken)
+      note_error($sformatf("testbench fault %s was never applied", break_name));
     repeat (4) @(posedge clk);
     if (error_count > 0) finish_fail(first_error);
     ended = 1;
