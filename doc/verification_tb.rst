@@ -662,8 +662,9 @@ Run ``make test-lookaside-top``. It builds the testbench in
 ``$(BUILD)/la_tb`` and runs ``dv/tb/lookaside_tests.txt`` through
 ``dv/tb/run_cases.py``, two runs at a time (``LA_TB_JOBS``, which defaults to
 ``TB_JOBS``). The results are in ``$(BUILD)/results/test-lookaside-top.txt``.
-The plusargs are those of ``sx_tb_top`` except ``+measure`` and ``+break``,
-plus ``+junk=0``, which writes zeros instead of random values into the
+The plusargs are those of ``sx_tb_top`` except ``+measure`` and
+``+sweep_kick``. ``+break`` takes ``host_aw_drop`` or ``result_data`` (see
+below), and ``+junk=0`` writes zeros instead of random values into the
 ignored descriptor fields.
 
 Host memory
@@ -747,19 +748,36 @@ Suites
      - ``ring_wrap`` (rings of four entries, 24 jobs), ``ring_full`` (40 jobs
        with CTRL.ENABLE clear until 32 are queued and the ring of four is
        full), ``completion_full`` (a completion ring of two entries that the
-       host drains only when full and 3,000 cycles late) and ``result_small``
-       (buffers of the exact size, one byte short, two beats short, one beat,
-       16 bytes, and 100 bytes spare)
+       host drains only when full and 3,000 cycles late), ``ring_single``
+       (rings of one entry), ``ring_largest`` (rings of 1,024 entries) and
+       ``result_small`` (buffers of the exact size, one byte short, two beats
+       short, one beat, 16 bytes, and 100 bytes spare)
    * - ``host_errors``
      - ``desc_error`` (SLVERR on descriptor 3 of 6), ``llr_error`` (SLVERR on
-       beat 5 of job 1 and on the last beat of job 3) and ``result_error``
-       (SLVERR on result beat 2 of job 1)
+       beat 5 of job 1 and on the last beat of job 3), ``llr_error_first``
+       (SLVERR on beat 0 of job 0 and beat 1 of job 2), ``result_error``
+       (SLVERR on result beat 2 of job 1) and ``completion_error`` (SLVERR on
+       completion slots 2 and 3, which share a 64-byte beat)
    * - ``intake``
      - The inline intake cases
 
 The expected results of the host error cases come from the model run on what
 the block is specified to pass on: a failing LLR beat ends the packet as
-zeros, and no job from a failing descriptor on is queued.
+zeros, and no job from a failing descriptor on is queued. A completion entry
+whose write failed is not in memory. The host model then takes the next
+result entry by its tag, counts the jobs it skipped as completed, lets a
+later commit release older waiting epochs, and accepts the write-error flag
+once on a later result entry. It does not require the flag, because the
+entry written next after the failed entry's response cannot be told from the
+host side.
+
+Besides the suites above, ``dv/tb/lookaside_tests.txt`` runs the ``rings``
+suite with 60 % stalls and a read latency of 50 (``stress``), the ``smoke``
+suite with a latency of one cycle (``fast``), the reset passes on the first
+case of ``smoke``, ``rings`` and ``host_errors``, and two negative runs. In
+``neg_aw_hold`` the testbench drops ``m_host_awvalid`` for one cycle, which
+``a_host_aw_hold`` must catch, and in ``neg_result_data`` it changes one bit
+of the first result buffer in host memory, which the comparison must catch.
 
 With ``+reset_test=1`` the run has three passes. The first checks the
 register rules of the variant (refused job registers, read-only RING_TAIL
@@ -773,3 +791,56 @@ The intake runs (``+intake=1``) set the host memory to exactly 200 cycles of
 latency with no stalls and no R gaps, stall only the soft-buffer W channel
 (0 % and 20 %), and time the intake jobs from their first to their last LLR
 beat taken on the host R channel.
+
+Of the ``bg1``, ``bg2`` and ``harq_errors`` suites, ``make
+test-lookaside-top`` runs only the first case (``back_to_back`` and
+``harq_mismatch``), to keep the target near six minutes.
+``make test-lookaside-top-long`` runs all 23 cases of these suites, outside
+CI, from ``dv/tb/lookaside_long_tests.txt``.
+
+Lookaside results
+~~~~~~~~~~~~~~~~~
+
+On a machine at a load average of 40 to 50, the build took 13 minutes, and
+with the build kept the runs of ``make test-lookaside-top`` took 2 minutes
+20 seconds on two workers and those of ``make test-lookaside-top-long``
+3 minutes 17 seconds. The target's time on an idle machine, build included,
+has not been measured. Every functional run passed in both targets.
+
+.. list-table:: Intake rate from host memory (``make test-lookaside-top``)
+   :header-rows: 1
+
+   * - Case
+     - Soft-buffer W stalls
+     - LLRs a clock
+     - Target
+   * - ``intake/new_data``
+     - 0 %
+     - 63.90
+     - 64
+   * - ``intake/new_data``
+     - 20 %
+     - 63.90
+     - 64
+   * - ``intake/retransmission``
+     - 0 %
+     - 60.61
+     - 64
+   * - ``intake/retransmission``
+     - 20 %
+     - 60.63
+     - 64
+
+Every point misses the target and is listed in ``dv/known_issues.txt``. In
+the new-data case jobs 0 and 1 take one LLR beat a cycle (63.98, because the
+last beat of each packet is partial) and job 2 loses 8 cycles. In the
+retransmission case the first rv2 job takes 2,725 cycles for 2,361 beats,
+close to the 60.6 that the inline top reaches on the same case.
+
+The testbench does not force a lane fault, so no abort entry and no
+resubmission through the ring is run. A RING_HEAD more than the ring size
+ahead, a ring resized while not empty, and DECERR responses are not tested.
+The ``SPEC_RULES`` parameter of ``sx_port_chk`` turns off the burst-form
+checks of ``m_sb`` together with the inline APB timing rule, so the form of
+soft-buffer bursts is not checked in this testbench.
+

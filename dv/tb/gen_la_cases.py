@@ -36,6 +36,7 @@ class LookasideCase:
         self.llr_faults = []
         self.desc_fault = None
         self.result_faults = []
+        self.completion_fault = None
 
     @property
     def name(self):
@@ -94,6 +95,8 @@ class LookasideCase:
             lines.append(f"host_fault result {job} {beat}")
         if self.desc_fault is not None:
             lines.append(f"host_fault desc {self.desc_fault} 0")
+        if self.completion_fault is not None:
+            lines.append(f"host_fault completion {self.completion_fault} 0")
         (directory / "lookaside.txt").write_text("\n".join(lines) + "\n")
         return results
 
@@ -129,6 +132,16 @@ def suite_rings():
     case = LookasideCase(Case("completion_full", SEED + 3), ring_log2=3, cpl_log2=1)
     case.cpl_delay = 3000
     small_jobs(case.case, 10)
+    cases.append(case)
+
+    # Rings of one entry each
+    case = LookasideCase(Case("ring_single", SEED + 5), ring_log2=0, cpl_log2=0)
+    small_jobs(case.case, 6)
+    cases.append(case)
+
+    # Rings of the largest size, 1,024 entries
+    case = LookasideCase(Case("ring_largest", SEED + 6), ring_log2=10, cpl_log2=10)
+    small_jobs(case.case, 12)
     cases.append(case)
 
     # Result buffers smaller than their packets
@@ -167,12 +180,25 @@ def suite_host_errors():
     case.llr_faults = [(1, 5), (3, last)]
     cases.append(case)
 
+    # SLVERR on the first LLR beat of a packet
+    case = LookasideCase(Case("llr_error_first", SEED + 14), ring_log2=3, cpl_log2=4)
+    for number in range(3):
+        case.case.add(("f", number), a, rate=0.4, slot=number, channel="mild")
+    case.llr_faults = [(0, 0), (2, 1)]
+    cases.append(case)
+
     # SLVERR on a result write
     case = LookasideCase(Case("result_error", SEED + 13), ring_log2=3, cpl_log2=4)
     a = tbs_for(2, 104, 1, "some")
     for number in range(3):
         case.case.add(("w", number), a, rate=0.5, slot=number, channel="clean")
     case.result_faults = [(1, 2)]
+    cases.append(case)
+
+    # SLVERR on the completion slots 2 and 3, which share a 64-byte beat
+    case = LookasideCase(Case("completion_error", SEED + 15), ring_log2=3, cpl_log2=5)
+    small_jobs(case.case, 8)
+    case.completion_fault = 2
     cases.append(case)
     return cases
 

@@ -87,6 +87,7 @@ module sx_la_host_model #(
   int result_fault_job[$];
   int result_fault_beat[$];
   int desc_fault;
+  int completion_fault;
 
   // Host memory layout per job
   addr_t llr_addr[$];
@@ -108,6 +109,10 @@ module sx_la_host_model #(
   int released;
   int commits;
   int rejects;
+  int lost_entries;
+  int lost_unresolved;
+  bit lost_flag_pending;
+  int lost_flags;
   int waiting_job[$];
   int waiting_epoch[$];
   bit job_released[int];
@@ -183,6 +188,10 @@ module sx_la_host_model #(
     released = 0;
     commits = 0;
     rejects = 0;
+    lost_entries = 0;
+    lost_unresolved = 0;
+    lost_flag_pending = 0;
+    lost_flags = 0;
     waiting_job.delete();
     waiting_epoch.delete();
     job_released.delete();
@@ -271,6 +280,7 @@ module sx_la_host_model #(
     hold_enable = 0;
     cpl_delay = 0;
     desc_fault = -1;
+    completion_fault = -1;
     result_size_given.delete();
     llr_fault_job.delete();
     llr_fault_beat.delete();
@@ -303,6 +313,8 @@ module sx_la_host_model #(
           result_fault_beat.push_back(second);
         end else if (fields == 4 && kind == "desc") begin
           desc_fault = first;
+        end else if (fields == 4 && kind == "completion") begin
+          completion_fault = first;
         end else begin
           note_error($sformatf("lookaside.txt line %0d not parsed", number));
         end
@@ -474,6 +486,8 @@ module sx_la_host_model #(
     end
     if (desc_fault >= 0)
       u_mem.add_read_beat_fault(RING_BASE + addr_t'(desc_fault % ring_size()) * DESC_BYTES);
+    if (completion_fault >= 0)
+      u_mem.add_write_beat_fault(CPL_BASE + addr_t'(completion_fault % cpl_size()) * ENTRY_BYTES);
   endfunction
 
   // Fill host memory for a pass: packets in, result buffers and rings erased
@@ -699,16 +713,43 @@ module sx_la_host_model #(
     int epoch;
     kind  = int'(entry[ENTRY_KIND_LSB+:4]);
     epoch = int'(entry[23:16]);
+
+    // An entry whose write answered SLVERR is not in memory; the next result
+    // entry written after that response carries the write-error flag
+    if (completion_fault >= 0 && entries_seen < cpl_size()
+        && ((CPL_BASE + addr_t'(entries_seen) * ENTRY_BYTES) >> 6)
+        == ((CPL_BASE + addr_t'(completion_fault % cpl_size()) * ENTRY_BYTES) >> 6)) begin
+      $display("[%0d] completion entry %0d lost to its write error", now, entries_seen);
+      entries_seen++;
+      lost_entries++;
+      lost_unresolved++;
+      lost_flag_pending = 1;
+      return;
+    end
     entries_seen++;
     case (kind)
       KIND_RESULT: begin
         int job;
         job = next_job++;
         saw_result = 1;
+
+        // Results whose entries were lost
+        while (lost_unresolved > 0 && job < expected_jobs()
+               && entry[ENTRY_TAG_LSB+:16] != desc3[job][31:16]) begin
+          $display("[%0d] job %0d: its completion entry was lost", now, job);
+          release_job(job, -1);
+          job = next_job++;
+          lost_unresolved--;
+        end
         if (job >= expected_jobs()) begin
           note_error($sformatf("completion of a result with no job expected (entry %0d)",
                                entries_seen - 1));
           return;
+        end
+        if (lost_flag_pending && entry[FLAG_WRITE_ERROR] && !result_write_fault.exists(job)) begin
+          lost_flag_pending = 0;
+          lost_flags++;
+          entry[FLAG_WRITE_ERROR] = 0;
         end
         if (entry[ENTRY_TAG_LSB+:16] != desc3[job][31:16]) begin
           note_error($sformatf("result entry carries tag 0x%h, expected job %0d with tag 0x%h",
@@ -731,7 +772,9 @@ module sx_la_host_model #(
         int kept_job[$];
         int kept_epoch[$];
         bit found;
+        bit older_released;
         found = 0;
+        older_released = 0;
         saw_commit = 1;
         commits++;
         if (entry[255:224] != {4'd0, 4'(KIND_COMMIT), 24'd0} || entry[223:24] != '0)
@@ -740,6 +783,10 @@ module sx_la_host_model #(
           if (waiting_epoch[i] == epoch) begin
             release_job(waiting_job[i], epoch);
             found = 1;
+          end else if (!found && lost_unresolved > 0) begin
+            // The commit of this older epoch was a lost entry
+            release_job(waiting_job[i], waiting_epoch[i]);
+            older_released = 1;
           end else begin
             if (!found)
               note_error($sformatf("commit of epoch %0d before older epoch %0d", epoch,
@@ -750,6 +797,7 @@ module sx_la_host_model #(
         end
         waiting_job  = kept_job;
         waiting_epoch = kept_epoch;
+        if (older_released) lost_unresolved--;
         last_commit  = epoch;
         $display("[%0d] commit epoch %0d", now, epoch);
       end
@@ -942,6 +990,11 @@ module sx_la_host_model #(
     reg_write(REG_CPL_TAIL, 32'(cpl_tail_count % cpl_modulus), 0);
     if (waiting_job.size() != 0)
       note_error($sformatf("%0d decoded results wait for a commit at the end", waiting_job.size()));
+    if (completion_fault >= 0)
+      $display("completion write errors: %0d entries lost, %0d write-error flags seen", lost_entries,
+               lost_flags);
+    if (completion_fault >= 0 && lost_entries == 0)
+      note_error("the faulted completion slot was never written");
 
     // Rings: a descriptor error leaves RING_TAIL at the failing entry
     reg_read(REG_RING_TAIL, value);
@@ -951,6 +1004,9 @@ module sx_la_host_model #(
     reg_read(REG_CPL_HEAD, value);
     if (int'(value) != cpl_tail_count % cpl_modulus)
       note_error($sformatf("CPL_HEAD %0d at the end, %0d entries taken", value, cpl_tail_count));
+    if (lost_unresolved != 0)
+      note_error($sformatf("%0d lost completion entries matched no result or commit",
+                           lost_unresolved));
     if (next_job != expected_jobs())
       note_error($sformatf("%0d result entries for %0d expected jobs", next_job, expected_jobs()));
     reg_read(REG_STATUS, value);
