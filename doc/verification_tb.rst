@@ -803,8 +803,9 @@ Lookaside results
 
 On a machine at a load average of 25 to 50, the build took 10 to 13 minutes,
 and with the build kept ``make test-lookaside-top`` took 2 minutes 47 seconds
-for its 33 runs on two workers, case generation included, and ``make
-test-lookaside-top-long`` 2 minutes 55 seconds for its 23 runs. The target's
+to 3 minutes 17 seconds for its 33 runs on two workers, case generation
+included, and ``make test-lookaside-top-long`` 2 minutes 55 seconds to
+8 minutes 11 seconds for its 23 runs. The target's
 time on an idle machine, build included, has not been measured, so the
 budget of about six minutes is not shown to hold. Every functional run passed
 in both targets, the two negative runs failed as intended, and the four
