@@ -874,11 +874,21 @@ the ring. The descriptors before it are queued, and RING_TAIL stays at the
 failing descriptor until reset. DESC_ERROR is set once, and the data of
 every later descriptor read is dropped.
 
-An error response on an LLR read beat ends the job's packet at that beat. The
-beat is passed to the core as zeros with the packet's last flag, the rest of
-the job's packet is not passed on, and the core treats the missing LLRs as
-zero. The short-packet flag is set unless the failing beat is the packet's
-last beat, in which case only its LLRs are zero.
+An error response on any beat of an LLR read burst turns the whole burst
+into zeros. The block passes the job's packet on whole, so the LLRs of every
+other burst of the job arrive as read. A burst is passed on only once all of
+its beats have arrived, so a failing burst is never partly passed on. When the
+job's result has outcome 0 (decoded), the block sets the short-packet flag
+(word 0 bit 8) in the trailer that it writes to the result buffer and in the
+completion entry. A result of any other outcome is written as the core sent
+it. The status table (JOB_STATUS) does not show the flag, because it is set
+after the core.
+
+This differs from the inline rule for a short packet, where the packet ends
+early and every later LLR is zero. The lookaside rule was chosen because a
+read error in one burst says nothing about the LLRs of the job's other
+bursts, so zeroing only that burst loses the least, and the flag still tells
+you that the result rests on missing LLRs.
 
 An error response on a write of a result packet sets bit 18 of word 0 in
 that packet's completion entry. An error response on a completion write does

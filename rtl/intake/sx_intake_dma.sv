@@ -5,7 +5,8 @@ module sx_intake_dma
 #(
     parameter int JOB_DEPTH    = JOBS,
     parameter int BUFFER_BEATS = 256,
-    parameter int READS_OUT    = 16
+    parameter int READS_OUT    = 16,
+    parameter int BURSTS_HELD  = 32
 ) (
     input  logic                  clk,
     input  logic                  rst_n,
@@ -17,7 +18,10 @@ module sx_intake_dma
     // LLR reads
            sx_axi_if.manager      host,
     // LLR packets into the intake
-           sx_axis_if.source      llr_out
+           sx_axis_if.source      llr_out,
+    // One pulse per packet passed on, with its read error
+    output logic                  packet_done,
+    output logic                  packet_error
 );
 
   localparam int BURST_BEATS = 16;
@@ -37,6 +41,12 @@ module sx_intake_dma
     logic [4:0] len;
     logic       job_last;
   } burst_t;
+
+  typedef struct packed {
+    logic [4:0] len;
+    logic       job_last;
+    logic       error;
+  } landed_t;
 
   typedef struct packed {
     logic                 last;
@@ -65,13 +75,21 @@ module sx_intake_dma
   burst_t                    burst_in;
   logic [$clog2(READS_OUT+1)-1:0] bursts_count;
   logic [$clog2(JOB_DEPTH+1)-1:0] jobs_count;
+  logic [$clog2(BURSTS_HELD+1)-1:0] bursts_held;
+  logic                      burst_error;
+  logic                      burst_end;
+  landed_t                   landed_in;
+  logic                      landed_valid;
+  landed_t                   landed_head;
+  logic                      landed_pop;
+  logic [4:0]                landed_beat;
+  logic [$clog2(BURSTS_HELD+1)-1:0] landed_count;
+  logic                      landed_room;
+  logic                      job_error;
 
   // Beat buffer
   logic [BUFFER_W-1:0]       write_ptr;
   logic [BUFFER_W-1:0]       read_ptr;
-  logic [SPACE_W-1:0]        stored;
-  logic [BUFFER_BEATS-1:0]   flag_last;
-  logic [BUFFER_BEATS-1:0]   flag_error;
   logic                      read;
   logic                      read_q;
   logic                      read_last_q;
@@ -84,7 +102,6 @@ module sx_intake_dma
   out_beat_t                 out_head;
   out_beat_t                 out_in;
   logic                      out_room;
-  logic                      dropping;
   logic                      take;
 
   // Count a packet in beats, at least one
@@ -118,8 +135,11 @@ module sx_intake_dma
     if (burst > BEATS_W'(BURST_BEATS)) burst = BEATS_W'(BURST_BEATS);
   end
 
-  // Reserve buffer space before a read issues, so read data is never refused
+  // Reserve buffer space before a read issues, so read data is never refused.
+  // A burst is also counted until its last beat leaves the buffer, because its
+  // beats wait there until the whole burst has landed.
   assign issue = active && (!ar_valid_q || host.arready) && bursts_ready
+               && (bursts_held != ($clog2(BURSTS_HELD + 1))'(BURSTS_HELD))
                && (SPACE_W'(BUFFER_BEATS) - reserved >= SPACE_W'(burst));
   assign job_pop = job_head_valid && (!active || (issue && (left == burst)));
 
@@ -172,14 +192,15 @@ module sx_intake_dma
       .in_ready (bursts_ready),
       .in_data  (burst_in),
       .out_valid(burst_head_valid),
-      .out_ready(beat && host.rlast),
+      .out_ready(burst_end),
       .out_data (burst_head),
       .count    (bursts_count)
   );
 
-  // Store read data with its flags
+  // Store read data; a burst lands with its last beat
   assign host.rready = rst_n;
   assign beat        = host.rvalid && host.rready;
+  assign burst_end   = beat && host.rlast;
 
   sx_ram_1r1w #(
       .DEPTH(BUFFER_BEATS),
@@ -194,36 +215,61 @@ module sx_intake_dma
       .wr_data(host.rdata)
   );
 
+  // Collect the error of every beat of the burst
   always_ff @(posedge clk) begin
-    if (beat) begin
-      flag_last[write_ptr]  <= host.rlast && burst_head.job_last;
-      flag_error[write_ptr] <= host.rresp[1];
+    if (!rst_n) begin
+      burst_error <= 1'b0;
+    end else if (beat) begin
+      burst_error <= host.rlast ? 1'b0 : (burst_error || host.rresp[1]);
     end
   end
 
-  // Read the buffer ahead of a small output queue
-  assign read = (stored != '0) && ((SPACE_W'(out_count) + SPACE_W'(reading)) < SPACE_W'(OUT_DEPTH));
+  assign landed_in.len      = burst_head.len;
+  assign landed_in.job_last = burst_head.job_last;
+  assign landed_in.error    = burst_error || host.rresp[1];
+
+  sx_fifo #(
+      .WIDTH($bits(landed_t)),
+      .DEPTH(BURSTS_HELD)
+  ) u_landed (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (burst_end),
+      .in_ready (landed_room),
+      .in_data  (landed_in),
+      .out_valid(landed_valid),
+      .out_ready(landed_pop),
+      .out_data (landed_head),
+      .count    (landed_count)
+  );
+
+  // Read whole landed bursts ahead of a small output queue
+  assign read = landed_valid && ((SPACE_W'(out_count) + SPACE_W'(reading)) < SPACE_W'(OUT_DEPTH));
+  assign landed_pop = read && (landed_beat == landed_head.len - 1'b1);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      write_ptr <= '0;
-      read_ptr  <= '0;
-      stored    <= '0;
-      reserved  <= '0;
-      read_q    <= 1'b0;
+      write_ptr   <= '0;
+      read_ptr    <= '0;
+      reserved    <= '0;
+      read_q      <= 1'b0;
+      landed_beat <= '0;
+      bursts_held <= '0;
     end else begin
       if (beat) write_ptr <= write_ptr + 1'b1;
       if (read) read_ptr <= read_ptr + 1'b1;
-      stored   <= stored + SPACE_W'(beat) - SPACE_W'(read);
-      reserved <= reserved + (issue ? SPACE_W'(burst) : '0) - SPACE_W'(take);
-      read_q   <= read;
+      if (read) landed_beat <= landed_pop ? '0 : landed_beat + 1'b1;
+      reserved    <= reserved + (issue ? SPACE_W'(burst) : '0) - SPACE_W'(take);
+      bursts_held <= bursts_held + ($clog2(BURSTS_HELD + 1))'(issue)
+                   - ($clog2(BURSTS_HELD + 1))'(landed_pop);
+      read_q      <= read;
     end
   end
 
   always_ff @(posedge clk) begin
     if (read) begin
-      read_last_q  <= flag_last[read_ptr];
-      read_error_q <= flag_error[read_ptr];
+      read_last_q  <= landed_pop && landed_head.job_last;
+      read_error_q <= landed_head.error;
     end
   end
 
@@ -247,26 +293,30 @@ module sx_intake_dma
       .count    (out_count)
   );
 
-  // A failing beat goes out as zeros and ends the packet; the rest of the
-  // job is dropped so that the intake flags the packet as short.
+  // Pass a failing burst on as zeros and keep the packet whole
   assign take = out_valid && out_ready;
-  assign out_ready = dropping || llr_out.tready;
-  assign llr_out.tvalid = out_valid && !dropping;
+  assign out_ready = llr_out.tready;
+  assign llr_out.tvalid = out_valid;
   assign llr_out.tdata = out_head.error ? '0 : out_head.data;
-  assign llr_out.tlast = out_head.last || out_head.error;
+  assign llr_out.tlast = out_head.last;
 
+  // Report each packet with any failing burst
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      dropping <= 1'b0;
-    end else if (take) begin
-      if (out_head.last) dropping <= 1'b0;
-      else if (out_head.error && !dropping) dropping <= 1'b1;
+      job_error    <= 1'b0;
+      packet_done  <= 1'b0;
+      packet_error <= 1'b0;
+    end else begin
+      packet_done  <= take && out_head.last;
+      packet_error <= take && out_head.last && (job_error || out_head.error);
+      if (take) job_error <= !out_head.last && (job_error || out_head.error);
     end
   end
 
   // Fixed fields and unused channels
   logic unused;
-  assign unused = ^{host.rid, host.rresp[0], burst_head_valid, burst_head.len, bursts_count, jobs_count, out_room,
+  assign unused = ^{host.rid, host.rresp[0], burst_head_valid, bursts_count, jobs_count, out_room,
+                    landed_count, landed_room,
                     host.awready, host.wready, host.bid, host.bresp, host.bvalid};
 
   assign host.awid    = '0;

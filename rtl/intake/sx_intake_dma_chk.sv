@@ -15,7 +15,9 @@ module sx_intake_dma_chk (
     input logic         bursts_ready,
     input logic         issue,
     input logic [  8:0] reserved,
-    input logic [  8:0] stored,
+    input logic         burst_end,
+    input logic         landed_room,
+    input logic [  5:0] bursts_held,
     input logic         read_q,
     input logic         out_room,
     input logic         tvalid,
@@ -49,7 +51,13 @@ module sx_intake_dma_chk (
   assert property (@(posedge clk) disable iff (!rst_n) issue |-> bursts_ready);
 
   a_reserved :
-  assert property (@(posedge clk) disable iff (!rst_n) reserved <= 9'd256 && stored <= reserved);
+  assert property (@(posedge clk) disable iff (!rst_n) reserved <= 9'd256);
+
+  a_landed_room :
+  assert property (@(posedge clk) disable iff (!rst_n) burst_end |-> landed_room);
+
+  a_bursts_held :
+  assert property (@(posedge clk) disable iff (!rst_n) bursts_held <= 6'd32);
 
   a_out_room :
   assert property (@(posedge clk) disable iff (!rst_n) read_q |-> out_room);
@@ -76,7 +84,9 @@ bind sx_intake_dma sx_intake_dma_chk u_sx_intake_dma_chk (
     .bursts_ready    (bursts_ready),
     .issue           (issue),
     .reserved        (reserved),
-    .stored          (stored),
+    .burst_end       (burst_end),
+    .landed_room     (landed_room),
+    .bursts_held     (bursts_held),
     .read_q          (read_q),
     .out_room        (out_room),
     .tvalid          (llr_out.tvalid),

@@ -17,6 +17,9 @@ module sx_out_dma
     input  logic [AXI_ADDR_W-1:5] job_addr,
     input  logic [          31:0] job_size,
     input  logic [HOST_TAG_W-1:0] job_tag,
+    // LLR packets passed on, with their read errors
+    input  logic                  packet_done,
+    input  logic                  packet_error,
     // Result packets from the output unit
            sx_axis_if.sink        res_in,
     // Completion ring
@@ -42,6 +45,9 @@ module sx_out_dma
   localparam logic [3:0] KIND_RESULT = 4'd1;
   localparam int TRUNCATED_BIT = 17;
   localparam int WRITE_ERROR_BIT = 18;
+  localparam int SHORT_BIT = 8;
+  localparam logic [1:0] OUTCOME_DECODED = 2'd0;
+  localparam int OWED_W = $clog2(JOB_DEPTH + 1);
   localparam int ENTRY_TAG_LOW = 232;
   localparam int ENTRY_KIND_LOW = 248;
 
@@ -99,6 +105,20 @@ module sx_out_dma
   logic                  close;
   logic [CPL_SLOT_W-1:0]     close_slot;
   logic [HALF_W-1:0]     close_beat;
+  logic [HALF_W-1:0]     beat_data;
+
+  // LLR read errors in job order
+  logic                  flag_valid;
+  logic                  flag_head;
+  logic                  flag_pop;
+  logic                  flag_room;
+  logic [OWED_W-1:0]     flags_count;
+  logic [OWED_W-1:0]     owed;
+  logic                  trailer;
+  logic                  trailer_decoded;
+  logic                  trailer_held;
+  logic                  use_flag;
+  logic                  drop_flag;
 
   // Packer
   logic                  low_held;
@@ -197,7 +217,47 @@ module sx_out_dma
   assign first_result = first && (res_in.tdata[3:0] == KIND_RESULT);
   assign can_take = rst_n && (occupied < STORED_W'(BUFFER_BEATS)) && burst_room
                   && (!first || (slots_used != (CPL_SLOT_W + 1)'(CPL_SLOTS)))
-                  && (!first_result || job_head_valid);
+                  && (!first_result || job_head_valid) && !trailer_held;
+
+  // Keep one read-error flag per LLR packet, in job order
+  sx_fifo #(
+      .WIDTH(1),
+      .DEPTH(JOB_DEPTH)
+  ) u_flags (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (packet_done),
+      .in_ready (flag_room),
+      .in_data  (packet_error),
+      .out_valid(flag_valid),
+      .out_ready(flag_pop),
+      .out_data (flag_head),
+      .count    (flags_count)
+  );
+
+  // A decoded job's trailer takes its own flag, which is always known by then
+  // because decoding needs the whole packet. A trailer of any other outcome
+  // can come before its packet ends, so its flag is owed and dropped later.
+  assign trailer         = in_packet && is_result && res_in.tlast;
+  assign trailer_decoded = trailer && (res_in.tdata[1:0] == OUTCOME_DECODED);
+  assign trailer_held    = trailer_decoded && ((owed != '0) || !flag_valid);
+  assign use_flag        = accept && trailer && (owed == '0) && flag_valid;
+  assign drop_flag       = (owed != '0) && flag_valid;
+  assign flag_pop        = use_flag || drop_flag;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owed <= '0;
+    end else begin
+      owed <= owed + OWED_W'(accept && trailer && !use_flag) - OWED_W'(drop_flag);
+    end
+  end
+
+  // Mark a decoded job whose LLR reads failed as short
+  always_comb begin
+    beat_data = res_in.tdata;
+    if (trailer_decoded && flag_head) beat_data[SHORT_BIT] = 1'b1;
+  end
   assign res_in.tready = can_take;
   assign accept = res_in.tvalid && can_take;
   assign job_pop = accept && first_result;
@@ -241,7 +301,7 @@ module sx_out_dma
 
   // Results carry their tag, and every entry its kind in word 7
   always_comb begin
-    close_beat = res_in.tdata;
+    close_beat = beat_data;
     if (is_result && !first) begin
       close_beat[TRUNCATED_BIT] = truncated || !writes;
       close_beat[ENTRY_TAG_LOW+:HOST_TAG_W] = packet_tag;
@@ -259,7 +319,7 @@ module sx_out_dma
   always_comb begin
     flush = 1'b0;
     flush_addr = beat_addr[AXI_ADDR_W-1:6];
-    flush_beat.data = {res_in.tdata, low_data};
+    flush_beat.data = {beat_data, low_data};
     flush_beat.halves = 2'b00;
     if (writes) begin
       if (beat_addr[5]) begin
@@ -267,7 +327,7 @@ module sx_out_dma
         flush_beat.halves = {1'b1, low_held};
       end else begin
         flush = res_in.tlast;
-        flush_beat.data = {{HALF_W{1'b0}}, res_in.tdata};
+        flush_beat.data = {{HALF_W{1'b0}}, beat_data};
         flush_beat.halves = 2'b01;
       end
     end else if (accept && res_in.tlast && low_held) begin
@@ -288,7 +348,7 @@ module sx_out_dma
   end
 
   always_ff @(posedge clk) begin
-    if (writes && !beat_addr[5]) low_data <= res_in.tdata;
+    if (writes && !beat_addr[5]) low_data <= beat_data;
   end
 
   // Close a burst at 16 beats, at a 4 KiB page end and at the packet end,
@@ -560,7 +620,7 @@ module sx_out_dma
   logic unused;
   assign unused = ^{host.bid, host.bresp[0], host.arready, host.rid, host.rdata, host.rresp,
                     host.rlast, host.rvalid, job_head.size[4:0], jobs_count, bursts_count,
-                    data_room, order_count, cpl_count, tags_count};
+                    data_room, order_count, cpl_count, tags_count, flags_count};
 
   assign host.arid    = '0;
   assign host.araddr  = '0;

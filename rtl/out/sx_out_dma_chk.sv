@@ -30,7 +30,13 @@ module sx_out_dma_chk (
     input logic         ring_full,
     input logic         order_valid,
     input logic         read_q,
-    input logic         data_room
+    input logic         data_room,
+    input logic         packet_done,
+    input logic         flag_room,
+    input logic         flag_pop,
+    input logic         flag_valid,
+    input logic         trailer_decoded,
+    input logic         accept
 );
 
   // Jobs arrive only with room, and every result finds its buffer
@@ -82,6 +88,16 @@ module sx_out_dma_chk (
   a_close_beats :
   assert property (@(posedge clk) disable iff (!rst_n) burst_close |-> flush || (burst_count != '0));
 
+  // Every LLR packet leaves a flag, and a decoded trailer takes its own
+  a_flag_room :
+  assert property (@(posedge clk) disable iff (!rst_n) packet_done |-> flag_room);
+
+  a_flag_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) flag_pop |-> flag_valid);
+
+  a_decoded_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) accept && trailer_decoded |-> flag_pop);
+
 endmodule
 
 bind sx_out_dma sx_out_dma_chk u_sx_out_dma_chk (
@@ -114,5 +130,11 @@ bind sx_out_dma sx_out_dma_chk u_sx_out_dma_chk (
     .ring_full     (ring_full),
     .order_valid   (order_valid),
     .read_q        (read_q),
-    .data_room     (data_room)
+    .data_room     (data_room),
+    .packet_done   (packet_done),
+    .flag_room     (flag_room),
+    .flag_pop      (flag_pop),
+    .flag_valid    (flag_valid),
+    .trailer_decoded(trailer_decoded),
+    .accept        (accept)
 );

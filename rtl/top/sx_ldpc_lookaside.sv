@@ -157,6 +157,8 @@ module sx_ldpc_lookaside
   logic [HOST_TAG_W-1:0] res_tag;
   logic                  llr_room;
   logic                  res_room;
+  logic                  packet_done;
+  logic                  packet_error;
 
   // Register bus
   assign apb.paddr   = apb_paddr;
@@ -293,8 +295,10 @@ module sx_ldpc_lookaside
       .job_ready(llr_room),
       .job_addr (llr_addr),
       .job_g    (llr_g),
-      .host     (host_llr.manager),
-      .llr_out  (llr_in.source)
+      .host        (host_llr.manager),
+      .llr_out     (llr_in.source),
+      .packet_done (packet_done),
+      .packet_error(packet_error)
   );
 
   // Result and completion writer
@@ -306,6 +310,8 @@ module sx_ldpc_lookaside
       .job_addr   (res_addr),
       .job_size   (res_size),
       .job_tag    (res_tag),
+      .packet_done (packet_done),
+      .packet_error(packet_error),
       .res_in     (res_out.sink),
       .cpl_base   (cpl_base),
       .cpl_log2   (cpl_log2),

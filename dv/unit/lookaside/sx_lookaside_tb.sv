@@ -42,12 +42,15 @@ module sx_lookaside_tb;
     int          payload;
     int          fault_llr;
     int          fault_res;
+    int          outcome;
   } job_t;
 
   logic clk;
   logic rst_n;
   logic irq;
   logic core_irq;
+  logic packet_done;
+  logic packet_error;
 
   sx_apb_if apb ();
   sx_apb_if core_apb ();
@@ -129,8 +132,10 @@ module sx_lookaside_tb;
       .job_ready(llr_room),
       .job_addr (llr_addr),
       .job_g    (llr_g),
-      .host     (host_llr.manager),
-      .llr_out  (llr_in.source)
+      .host        (host_llr.manager),
+      .llr_out     (llr_in.source),
+      .packet_done (packet_done),
+      .packet_error(packet_error)
   );
 
   sx_out_dma u_res_dma (
@@ -141,6 +146,8 @@ module sx_lookaside_tb;
       .job_addr   (res_addr),
       .job_size   (res_size),
       .job_tag    (res_tag),
+      .packet_done (packet_done),
+      .packet_error(packet_error),
       .res_in     (res_out.sink),
       .cpl_base   (cpl_base),
       .cpl_log2   (cpl_log2),
@@ -267,6 +274,7 @@ module sx_lookaside_tb;
     job.payload = payload;
     job.fault_llr = -1;
     job.fault_res = -1;
+    job.outcome = index % 4;
     for (int b = 0; b < job.beats; b++) begin
       logic [511:0] beat;
       for (int w = 0; w < 16; w++) beat[32*w+:32] = $urandom();
@@ -324,6 +332,24 @@ module sx_lookaside_tb;
     end
   endtask
 
+  // Bursts end at 16 beats and at 4 KiB pages; a failing burst is all zeros
+  function automatic bit in_failing_burst(int k, int b);
+    int start;
+    int len;
+    if (jobs[k].fault_llr < 0) return 0;
+    start = 0;
+    while (start < jobs[k].beats) begin
+      len = jobs[k].beats - start;
+      if (len > 16) len = 16;
+      if (len > 64 - int'(((jobs[k].llr >> 6) + addr_t'(start)) % 64))
+        len = 64 - int'(((jobs[k].llr >> 6) + addr_t'(start)) % 64);
+      if (b >= start && b < start + len)
+        return jobs[k].fault_llr >= start && jobs[k].fault_llr < start + len;
+      start += len;
+    end
+    return 0;
+  endfunction
+
   // Check every LLR packet against host memory
   task automatic check_llr(int first, int count);
     for (int k = first; k < first + count; k++) begin
@@ -338,14 +364,14 @@ module sx_lookaside_tb;
         fail($sformatf("no LLR packet for job %0d", k));
         return;
       end
-      beats = (jobs[k].fault_llr >= 0) ? jobs[k].fault_llr + 1 : jobs[k].beats;
+      beats = jobs[k].beats;
       if (u_core.packets[0].size() != beats) begin
         fail($sformatf("job %0d packet of %0d beats, expected %0d", k, u_core.packets[0].size(),
                        beats));
       end else begin
         for (int b = 0; b < beats; b++) begin
           logic [511:0] want;
-          want = (b == jobs[k].fault_llr) ? '0 : u_mem.peek(jobs[k].llr + addr_t'(b) * 64);
+          want = in_failing_burst(k, b) ? '0 : u_mem.peek(jobs[k].llr + addr_t'(b) * 64);
           if (u_core.packets[0][b] != want) fail($sformatf("job %0d LLR beat %0d differs", k, b));
         end
       end
@@ -392,9 +418,17 @@ module sx_lookaside_tb;
       data[31:0] = {8'd0, 8'd3, 3'd0, 5'(k), 4'd0, 4'd1};
       data[95:64] = 32'(jobs[k].payload * 256);
     end else if (b == jobs[k].payload + 1) begin
-      data[31:0] = {13'd0, 1'b1, 3'd0, 5'd0, 4'd0, 2'd0, 2'(k)};
+      data[31:0] = {13'd0, 1'b1, 3'd0, 5'd0, 4'd0, 2'd0, 2'(jobs[k].outcome)};
       data[255:224] = 32'(k);
     end
+    return data;
+  endfunction
+
+  // The writer marks a decoded job whose LLR reads failed as short
+  function automatic logic [255:0] written_beat(int k, int b);
+    logic [255:0] data;
+    data = beat_of(k, b);
+    if (b == jobs[k].payload + 1 && jobs[k].fault_llr >= 0 && jobs[k].outcome == 0) data[8] = 1'b1;
     return data;
   endfunction
 
@@ -419,7 +453,7 @@ module sx_lookaside_tb;
       total = jobs[k].payload + 2;
       for (int b = 0; b < total; b++) send_beat(beat_of(k, b), b == total - 1);
       fits = jobs[k].size / 32;
-      entry = beat_of(k, total - 1);
+      entry = written_beat(k, total - 1);
       entry[17] = (total > fits);
       entry[18] = (jobs[k].fault_res >= 0) && (jobs[k].fault_res < fits);
       entry[232+:16] = jobs[k].words[3][31:16];
@@ -481,7 +515,7 @@ module sx_lookaside_tb;
         here = jobs[k].res + addr_t'(b) * 32;
         if (jobs[k].fault_res >= 0
             && (here >> 6) == ((jobs[k].res + addr_t'(jobs[k].fault_res) * 32) >> 6)) continue;
-        if (peek_half(here) != beat_of(k, b))
+        if (peek_half(here) != written_beat(k, b))
           fail($sformatf("job %0d result beat %0d at %h differs: %h (size %0d, %0d beats)", k, b,
                          here, peek_half(here), jobs[k].size, total));
       end
@@ -639,7 +673,8 @@ module sx_lookaside_tb;
     end
     close_case("llr_rate");
 
-    // LLR read error cuts the packet; result write error flags the entry
+    // An LLR read error zeroes its burst and marks a decoded job short; a
+    // result write error flags the entry
     $display("[%0d] host_errors", cycle);
     base = 21;
     jobs.push_back(make_job(base, 64 * 40, 32 * 8, 6));
@@ -649,6 +684,9 @@ module sx_lookaside_tb;
     jobs[base + 1].fault_res = 3;
     u_mem.write_fault[(jobs[base + 1].res + 3 * 32) >> 6] = 1;
     jobs.push_back(make_job(base + 2, 700, 32 * 20, 3));
+    jobs[base + 2].outcome = 0;
+    jobs[base + 2].fault_llr = 3;
+    u_mem.read_fault[(jobs[base + 2].llr >> 6) + 3] = 1;
     fork
       produce(base, 3);
       check_llr(base, 3);
