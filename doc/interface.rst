@@ -771,9 +771,22 @@ In the inline variant the ring registers are unmapped, IRQ_STATUS bits 6 and
 7 read as zero and IRQ_ENABLE bit 7 reads as zero.
 
 The ring registers (0x060 to 0x084) and the refused job registers complete in
-two cycles as described under "Registers". Every other access is passed on to
-the core's register block and takes five cycles (three wait states), or up to
-seven while the block is queueing a job.
+two cycles as described under "Registers". Every other access is passed
+straight through to the core's register block in its setup phase and also
+completes in two cycles, as in the inline variant. The exception is an access
+whose setup phase meets a job push. The block queues each descriptor by
+writing JOB_DESC0 to JOB_DESC3 and JOB_PUSH of the core, five transfers of two
+cycles each, and it alternates these transfers with your accesses. An access
+that meets one of them waits for it and completes in at most seven cycles.
+While all 32 handles are in use, the block tries a refused push again only
+every 16 cycles, and accesses in between are not delayed.
+
+The ring registers sit in a block of their own in front of the core's register
+block, which holds the other registers of both variants. Moving them into the
+core's register block would remove the push transfers, but it needs new ports
+on the core for the ring state and for a direct push into the job queue. The
+pass-through gives every access outside a push the inline timing at the cost
+of one multiplexer on the APB path, so the separate block is kept.
 
 Set RING_BASE, RING_SIZE, CPL_BASE and CPL_SIZE while the rings are empty
 (RING_HEAD equal to RING_TAIL, and no completion outstanding). The indices

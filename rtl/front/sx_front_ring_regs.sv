@@ -37,9 +37,10 @@ module sx_front_ring_regs
   localparam int RETRY_W = $clog2(RETRY_CYCLES + 1);
   localparam int PUSH_STEPS = 5;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     HOST_IDLE,
     HOST_LOCAL,
+    HOST_PASS,
     HOST_FORWARD,
     HOST_RESPOND
   } host_state_e;
@@ -70,6 +71,15 @@ module sx_front_ring_regs
   local_e                           local_decode;
   local_e                           local_select;
   logic                             setup;
+  logic                             pass_start;
+  logic                             push_wants;
+  logic                             passing;
+  logic                             pass_done;
+  logic                             host_core_done;
+  logic        [APB_DATA_W-1:0]     merged_data;
+  logic        [APB_ADDR_W-1:0]     bus_addr;
+  logic                             bus_write;
+  logic        [APB_DATA_W-1:0]     bus_wdata;
   logic                             host_go;
   logic                             push_go;
   logic                             bus_host;
@@ -119,6 +129,15 @@ module sx_front_ring_regs
   // Capture a host transfer in its setup phase
   assign setup = host.psel && !host.penable && (host_state == HOST_IDLE) && rst_n;
 
+  // Pass a core access straight through when the core bus is free, so that
+  // it completes with the core's own timing. A waiting push gets the bus
+  // after each passed access, so a polling host cannot starve the ring.
+  assign push_wants = push_valid && (retry_wait == '0);
+  assign pass_start = setup && (local_decode == LOCAL_NONE) && (bus_state == BUS_IDLE)
+                    && (host_turn || !push_wants);
+  assign passing    = pass_start || (host_state == HOST_PASS);
+  assign pass_done  = (host_state == HOST_PASS) && host.psel && host.penable && core.pready;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       host_state   <= HOST_IDLE;
@@ -128,10 +147,13 @@ module sx_front_ring_regs
         HOST_IDLE: begin
           if (setup) begin
             local_select <= local_decode;
-            host_state   <= (local_decode == LOCAL_NONE) ? HOST_FORWARD : HOST_LOCAL;
+            if (local_decode != LOCAL_NONE) host_state <= HOST_LOCAL;
+            else if (pass_start) host_state <= HOST_PASS;
+            else host_state <= HOST_FORWARD;
           end
         end
         HOST_LOCAL:   if (host.psel && host.penable) host_state <= HOST_IDLE;
+        HOST_PASS:    if (pass_done) host_state <= HOST_IDLE;
         HOST_FORWARD: if (bus_done && bus_host) host_state <= HOST_RESPOND;
         HOST_RESPOND: if (host.psel && host.penable) host_state <= HOST_IDLE;
         default:      host_state <= HOST_IDLE;
@@ -147,16 +169,35 @@ module sx_front_ring_regs
     end
   end
 
-  // Host response: local registers at once, forwarded ones after the core
-  assign host.pready  = (host_state == HOST_LOCAL) || (host_state == HOST_RESPOND);
-  assign host.prdata  = (host_state == HOST_LOCAL) ? local_data : response_data;
-  assign host.pslverr = (host_state == HOST_LOCAL) ? (host.penable && local_error)
-                      : (host_state == HOST_RESPOND) && host.penable && response_error;
+  // Host response: local registers at once, passed ones with the core, and
+  // forwarded ones after the core
+  always_comb begin
+    host.pready  = 1'b0;
+    host.prdata  = response_data;
+    host.pslverr = 1'b0;
+    case (host_state)
+      HOST_LOCAL: begin
+        host.pready  = 1'b1;
+        host.prdata  = local_data;
+        host.pslverr = host.penable && local_error;
+      end
+      HOST_PASS: begin
+        host.pready  = core.pready;
+        host.prdata  = merged_data;
+        host.pslverr = host.penable && core.pslverr;
+      end
+      HOST_RESPOND: begin
+        host.pready  = 1'b1;
+        host.pslverr = host.penable && response_error;
+      end
+      default: ;
+    endcase
+  end
 
   // Core bus: host transfers and push steps take turns
   assign host_go = (host_state == HOST_FORWARD) && (bus_state == BUS_IDLE)
                  && (host_turn || !push_go);
-  assign push_go = push_valid && (retry_wait == '0) && (bus_state == BUS_IDLE);
+  assign push_go = push_wants && (bus_state == BUS_IDLE) && !passing;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -164,6 +205,7 @@ module sx_front_ring_regs
       bus_host  <= 1'b0;
       host_turn <= 1'b1;
     end else begin
+      if (pass_done) host_turn <= 1'b0;
       case (bus_state)
         BUS_IDLE: begin
           if (host_go) begin
@@ -187,30 +229,49 @@ module sx_front_ring_regs
 
   always_ff @(posedge clk) begin
     if (host_go) begin
-      core.paddr  <= host_addr;
-      core.pwrite <= host_write;
-      core.pwdata <= host_wdata;
-    end else if (push_go && (bus_state == BUS_IDLE)) begin
-      core.paddr  <= push_addr;
-      core.pwrite <= 1'b1;
-      core.pwdata <= push_data;
+      bus_addr  <= host_addr;
+      bus_write <= host_write;
+      bus_wdata <= host_wdata;
+    end else if (push_go) begin
+      bus_addr  <= push_addr;
+      bus_write <= 1'b1;
+      bus_wdata <= push_data;
     end
   end
 
-  assign core.psel    = (bus_state == BUS_SETUP) || (bus_state == BUS_ACCESS);
-  assign core.penable = (bus_state == BUS_ACCESS);
+  always_comb begin
+    if (passing) begin
+      core.psel    = host.psel;
+      core.penable = host.penable && (host_state == HOST_PASS);
+      core.paddr   = host.paddr;
+      core.pwrite  = host.pwrite;
+      core.pwdata  = host.pwdata;
+    end else begin
+      core.psel    = (bus_state == BUS_SETUP) || (bus_state == BUS_ACCESS);
+      core.penable = (bus_state == BUS_ACCESS);
+      core.paddr   = bus_addr;
+      core.pwrite  = bus_write;
+      core.pwdata  = bus_wdata;
+    end
+  end
   assign core.pstrb   = 4'hF;
   assign core.pprot   = 3'b000;
 
   // Merge the interrupt bits held here into the core's registers
+  always_comb begin
+    merged_data = core.prdata;
+    if (!host_write && (host_addr == ADDR_IRQ_STATUS || host_addr == ADDR_IRQ_ENABLE)) begin
+      merged_data[LOCAL_IRQ_LOW+:LOCAL_IRQ_BITS] =
+          (host_addr == ADDR_IRQ_STATUS) ? local_status : local_enable;
+    end
+  end
+
+  assign host_core_done = (bus_done && bus_host) || pass_done;
+
   always_ff @(posedge clk) begin
     if (bus_done && bus_host) begin
-      response_data  <= core.prdata;
+      response_data  <= merged_data;
       response_error <= core.pslverr;
-      if (!host_write && (host_addr == ADDR_IRQ_STATUS || host_addr == ADDR_IRQ_ENABLE)) begin
-        response_data[LOCAL_IRQ_LOW+:LOCAL_IRQ_BITS] <=
-            (host_addr == ADDR_IRQ_STATUS) ? local_status : local_enable;
-      end
     end
   end
 
@@ -323,7 +384,7 @@ module sx_front_ring_regs
 
   // Interrupt bits 6 and 7 live here; a set in the cycle of a clear wins
   assign local_set = {cpl_written, desc_error};
-  assign local_clear = (bus_done && bus_host && host_write && (host_addr == ADDR_IRQ_STATUS)
+  assign local_clear = (host_core_done && host_write && (host_addr == ADDR_IRQ_STATUS)
                         && !core.pslverr) ? host_wdata[LOCAL_IRQ_LOW+:LOCAL_IRQ_BITS] : '0;
 
   always_ff @(posedge clk) begin
@@ -333,8 +394,7 @@ module sx_front_ring_regs
       local_irq    <= 1'b0;
     end else begin
       local_status <= (local_status & ~local_clear) | local_set;
-      if (bus_done && bus_host && host_write && (host_addr == ADDR_IRQ_ENABLE)
-          && !core.pslverr) begin
+      if (host_core_done && host_write && (host_addr == ADDR_IRQ_ENABLE) && !core.pslverr) begin
         local_enable <= host_wdata[LOCAL_IRQ_LOW+:LOCAL_IRQ_BITS];
       end
       local_irq <= |(local_status & local_enable);

@@ -46,9 +46,10 @@ module sx_front_ring_regs_chk (
   a_push_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) push_done |=> !push_done);
 
-  // Nothing is offered in the cycle after reset
+  // Nothing completes in the cycle after reset; a passed setup phase may start
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |=> !host_pready && !core_psel && !irq);
+  assert property (@(posedge clk) !rst_n |=> !host_pready && !core_penable && !irq
+      && (!core_psel || host_psel));
 
 endmodule
 

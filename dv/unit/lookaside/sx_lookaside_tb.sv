@@ -581,7 +581,7 @@ module sx_lookaside_tb;
       local_time = cycle - start;
       $display("[%0d] forwarded access %0d cycles, local access %0d cycles", cycle, forwarded,
                local_time);
-      if (forwarded != local_time + 3) fail("a forwarded access does not take three wait states");
+      if (forwarded != local_time) fail("a forwarded access does not take the local timing");
     end
     reg_write(ADDR_RING_BASE_LO, RING_BASE[31:0]);
     reg_write(ADDR_RING_BASE_HI, 32'(RING_BASE[39:32]));
