@@ -63,3 +63,48 @@ test-lookaside-top:
 		if ! grep -qE '^\[[0-9]+\] done' $(LOOKASIDE_TOP_BUILD)/run.log; then \
 			echo "FAIL lookaside_top_incomplete" >> $(RESULTS)/test-lookaside-top.txt; fi
 	@! grep -q '^FAIL' $(RESULTS)/test-lookaside-top.txt
+
+# Lookaside top decoding model cases through the rings, and its intake rate
+
+TEST_TARGETS += test-lookaside-decode
+
+LOOKASIDE_DECODE_BUILD := $(BUILD)/lookaside_decode
+LOOKASIDE_DECODE_SIM   := $(LOOKASIDE_DECODE_BUILD)/obj/sim
+LOOKASIDE_DECODE_JOBS  ?= 2
+LOOKASIDE_DECODE_FILES := -f rtl/sx_ldpc_lookaside.f \
+	$(foreach list,$(sort $(wildcard rtl/*/*_chk.f)),-f $(list)) \
+	dv/tb/sx_tb_pkg.sv dv/tb/sx_apb_bfm.sv dv/tb/sx_axis_src_bfm.sv dv/tb/sx_axis_sink_bfm.sv \
+	dv/tb/sx_axi_mem_bfm.sv dv/tb/sx_mac_model.sv \
+	dv/unit/lookaside/sx_la_host_mem.sv dv/unit/lookaside/sx_lookaside_decode_tb.sv
+
+.PHONY: test-lookaside-decode lookaside-decode-build
+lookaside-decode-build:
+	@mkdir -p $(LOOKASIDE_DECODE_BUILD)
+	@if [ -x $(LOOKASIDE_DECODE_SIM) ] && [ -z "$$(find rtl dv/tb dv/unit/lookaside mk -type f -newer $(LOOKASIDE_DECODE_SIM) | head -1)" ]; then \
+		echo "lookaside-decode-build: $(LOOKASIDE_DECODE_SIM) is newer than every source, kept"; \
+	else \
+		rm -rf $(LOOKASIDE_DECODE_BUILD)/obj; \
+		echo "lookaside-decode-build: building sx_lookaside_decode_tb on the lookaside top"; \
+		if ! $(VERILATOR) $(LOOKASIDE_TOP_FLAGS) -Mdir $(LOOKASIDE_DECODE_BUILD)/obj -o sim \
+			$(LOOKASIDE_DECODE_FILES) --top-module sx_lookaside_decode_tb \
+			> $(LOOKASIDE_DECODE_BUILD)/build.log 2>&1; then \
+			tail -20 $(LOOKASIDE_DECODE_BUILD)/build.log; \
+			rm -f $(LOOKASIDE_DECODE_SIM); \
+		fi; \
+	fi
+
+test-lookaside-decode: lookaside-decode-build
+	@mkdir -p $(RESULTS)
+	@rm -f $(LOOKASIDE_DECODE_BUILD)/cases/left_out.txt
+	@if [ -x $(LOOKASIDE_DECODE_SIM) ]; then \
+		$(PYTHON) dv/tb/run_cases.py --sim $(LOOKASIDE_DECODE_SIM) \
+			--tests dv/unit/lookaside/decode_tests.txt \
+			--cases $(LOOKASIDE_DECODE_BUILD)/cases --generator "$(PYTHON) dv/unit/lookaside/la_cases.py --out {out} --suite {suite}" \
+			--logs $(LOOKASIDE_DECODE_BUILD)/logs --results $(RESULTS)/test-lookaside-decode.txt \
+			--jobs $(LOOKASIDE_DECODE_JOBS) --timeout 1800; status=$$?; \
+		cat $(LOOKASIDE_DECODE_BUILD)/cases/left_out.txt 2>/dev/null; exit $$status; \
+	else \
+		echo "FAIL lookaside_decode_build see $(LOOKASIDE_DECODE_BUILD)/build.log" \
+			> $(RESULTS)/test-lookaside-decode.txt; \
+		exit 1; \
+	fi

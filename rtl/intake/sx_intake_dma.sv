@@ -25,7 +25,6 @@ module sx_intake_dma
 );
 
   localparam int BURST_BEATS = 16;
-  localparam int PAGE_BEATS = 64;
   localparam int BEATS_W = G_W - 5;
   localparam int BUFFER_W = $clog2(BUFFER_BEATS);
   localparam int SPACE_W = $clog2(BUFFER_BEATS + 1);
@@ -62,7 +61,7 @@ module sx_intake_dma
   logic [AXI_ADDR_W-1:6]     addr;
   logic [BEATS_W-1:0]        left;
   logic [BEATS_W-1:0]        burst;
-  logic [BEATS_W-1:0]        to_page;
+  logic [BEATS_W-1:0]        to_block;
   logic [SPACE_W-1:0]        reserved;
   logic                      issue;
   logic                      ar_valid_q;
@@ -126,13 +125,13 @@ module sx_intake_dma
       .count    (jobs_count)
   );
 
-  // Split the packet into bursts within 4 KiB pages
-  assign to_page = BEATS_W'(PAGE_BEATS) - BEATS_W'(addr[11:6]);
+  // Split the packet into bursts that end at 1 KiB boundaries, so that only
+  // a packet's first and last bursts are short and none crosses 4 KiB
+  assign to_block = BEATS_W'(BURST_BEATS) - BEATS_W'(addr[9:6]);
 
   always_comb begin
     burst = left;
-    if (to_page < burst) burst = to_page;
-    if (burst > BEATS_W'(BURST_BEATS)) burst = BEATS_W'(BURST_BEATS);
+    if (to_block < burst) burst = to_block;
   end
 
   // Reserve buffer space before a read issues, so read data is never refused.

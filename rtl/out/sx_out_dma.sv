@@ -46,7 +46,6 @@ module sx_out_dma
   localparam int TRUNCATED_BIT = 17;
   localparam int WRITE_ERROR_BIT = 18;
   localparam int SHORT_BIT = 8;
-  localparam logic [1:0] OUTCOME_DECODED = 2'd0;
   localparam int OWED_W = $clog2(JOB_DEPTH + 1);
   localparam int ENTRY_TAG_LOW = 232;
   localparam int ENTRY_KIND_LOW = 248;
@@ -620,7 +619,7 @@ module sx_out_dma
   logic unused;
   assign unused = ^{host.bid, host.bresp[0], host.arready, host.rid, host.rdata, host.rresp,
                     host.rlast, host.rvalid, job_head.size[4:0], jobs_count, bursts_count,
-                    data_room, order_count, cpl_count, tags_count, flags_count};
+                    data_room, order_count, cpl_count, tags_count, flags_count, flag_room};
 
   assign host.arid    = '0;
   assign host.araddr  = '0;

@@ -332,7 +332,7 @@ module sx_lookaside_tb;
     end
   endtask
 
-  // Bursts end at 16 beats and at 4 KiB pages; a failing burst is all zeros
+  // Bursts end at 1 KiB boundaries; a failing burst is all zeros
   function automatic bit in_failing_burst(int k, int b);
     int start;
     int len;
@@ -340,9 +340,8 @@ module sx_lookaside_tb;
     start = 0;
     while (start < jobs[k].beats) begin
       len = jobs[k].beats - start;
-      if (len > 16) len = 16;
-      if (len > 64 - int'(((jobs[k].llr >> 6) + addr_t'(start)) % 64))
-        len = 64 - int'(((jobs[k].llr >> 6) + addr_t'(start)) % 64);
+      if (len > 16 - int'(((jobs[k].llr >> 6) + addr_t'(start)) % 16))
+        len = 16 - int'(((jobs[k].llr >> 6) + addr_t'(start)) % 16);
       if (b >= start && b < start + len)
         return jobs[k].fault_llr >= start && jobs[k].fault_llr < start + len;
       start += len;
