@@ -837,8 +837,9 @@ jobs that will be rejected or cancelled, because the core consumes one packet
 per job. A job's reads can start as soon as it is queued, and they run ahead
 of the core across job boundaries. Each burst ends at a 1 KiB boundary, so
 every burst of a packet has 16 beats except possibly its first and its last.
-Up to 16 bursts are outstanding, and a burst is issued only when the block's
-256-beat buffer has room for all of its beats, so read data is never refused
+Up to 16 bursts are outstanding and at most 32 are between issue and the
+core. A burst is issued only when the block's 256-beat buffer has room for
+all of its beats, so read data is never refused
 (``m_host_rready`` is high outside reset). The beats of a burst are passed to
 the core only once the whole burst has arrived. With bursts of 16 beats, 256
 beats cover a round trip of 200 cycles of read latency, the 16 cycles in which

@@ -151,6 +151,7 @@ module sx_lookaside_decode_tb;
   int host_stall;
   int ring_log2;
   int cpl_log2;
+  int llr_fault_job;
   bit intake;
   longint unsigned timeout;
   longint unsigned rng;
@@ -338,6 +339,13 @@ module sx_lookaside_decode_tb;
         mask[23:16] = '0;
       end
       if (b == beats - 1) mask[231:224] = '0;
+
+      // A failed LLR burst marks a decoded job short and can change its
+      // iteration count, so only the bits and CRC results are compared
+      if (job == llr_fault_job && b == beats - 1) begin
+        if (expected[1:0] == 2'(OUTCOME_DECODED)) expected[8] = 1'b1;
+        mask[53:48] = '0;
+      end
       if ((expected & mask) != (got & mask)) begin
         note_error($sformatf("job %0d beat %0d expected %h got %h", job, b, expected & mask,
                              got & mask));
@@ -466,6 +474,7 @@ module sx_lookaside_decode_tb;
     host_stall = plusarg_int("host_stall", 0);
     ring_log2 = plusarg_int("ring_log2", 3);
     cpl_log2 = plusarg_int("cpl_log2", 3);
+    llr_fault_job = plusarg_int("llr_fault_job", -1);
     intake = plusarg_int("intake", 0) != 0;
     timeout = longint'(plusarg_int("timeout", 2000000));
     rng = rng_seed(seed, 77);
@@ -486,6 +495,13 @@ module sx_lookaside_decode_tb;
     u_case.load_case(case_dir);
     if (u_case.fault_kind.size() > 0) note_error("case has soft-buffer faults, not run here");
     place_jobs();
+
+    // Fail the first LLR burst of one job; its burst arrives as zeros
+    if (llr_fault_job >= 0) begin
+      if (llr_fault_job >= u_case.desc0.size() || u_case.exp_beats[llr_fault_job] < 2)
+        note_error($sformatf("+llr_fault_job=%0d names no job with a result", llr_fault_job));
+      else u_host_mem.read_fault[llr_addr[llr_fault_job]>>6] = 1;
+    end
     u_host_mem.latency = host_latency;
     u_host_mem.stall = host_stall;
     u_host_mem.seed = 32'(seed);
