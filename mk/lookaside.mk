@@ -71,6 +71,9 @@ TEST_TARGETS += test-lookaside-decode
 LOOKASIDE_DECODE_BUILD := $(BUILD)/lookaside_decode
 LOOKASIDE_DECODE_SIM   := $(LOOKASIDE_DECODE_BUILD)/obj/sim
 LOOKASIDE_DECODE_JOBS  ?= 2
+LOOKASIDE_DECODE_FLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
+	-Wno-fatal -Wno-lint -Wno-style -j 0 --build-jobs 0 \
+	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 LOOKASIDE_DECODE_FILES := -f rtl/sx_ldpc_lookaside.f \
 	$(foreach list,$(sort $(wildcard rtl/*/*_chk.f)),-f $(list)) \
 	dv/tb/sx_tb_pkg.sv dv/tb/sx_apb_bfm.sv dv/tb/sx_axis_src_bfm.sv dv/tb/sx_axis_sink_bfm.sv \
@@ -85,7 +88,7 @@ lookaside-decode-build:
 	else \
 		rm -rf $(LOOKASIDE_DECODE_BUILD)/obj; \
 		echo "lookaside-decode-build: building sx_lookaside_decode_tb on the lookaside top"; \
-		if ! $(VERILATOR) $(LOOKASIDE_TOP_FLAGS) -Mdir $(LOOKASIDE_DECODE_BUILD)/obj -o sim \
+		if ! $(VERILATOR) $(LOOKASIDE_DECODE_FLAGS) -Mdir $(LOOKASIDE_DECODE_BUILD)/obj -o sim \
 			$(LOOKASIDE_DECODE_FILES) --top-module sx_lookaside_decode_tb \
 			> $(LOOKASIDE_DECODE_BUILD)/build.log 2>&1; then \
 			tail -20 $(LOOKASIDE_DECODE_BUILD)/build.log; \
