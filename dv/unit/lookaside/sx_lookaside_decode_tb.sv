@@ -152,6 +152,8 @@ module sx_lookaside_decode_tb;
   int ring_log2;
   int cpl_log2;
   int llr_fault_job;
+  int res_fault_job;
+  logic [39:0] res_fault_addr;
   bit intake;
   longint unsigned timeout;
   longint unsigned rng;
@@ -333,6 +335,10 @@ module sx_lookaside_decode_tb;
       half_t mask;
       expected = u_case.exp_data[u_case.exp_first[job]+b];
       got = peek_half(res_addr[job] + 40'(b * ENTRY_BYTES));
+
+      // A refused write leaves the buffer as it was
+      if (job == res_fault_job && ((res_addr[job] + 40'(b * ENTRY_BYTES)) >> 6) == (res_fault_addr >> 6))
+        continue;
       mask = '1;
       if (b == 0) begin
         mask[12:8]  = '0;
@@ -359,6 +365,7 @@ module sx_lookaside_decode_tb;
     trailer = peek_half(res_addr[job] + 40'((beats - 1) * ENTRY_BYTES));
     trailer[KIND_SHIFT+:4] = 4'(KIND_RESULT);
     trailer[TAG_SHIFT+:16] = u_case.desc3[job][31:16];
+    if (job == res_fault_job) trailer[18] = 1'b1;
     if (entry != trailer)
       note_error($sformatf("job %0d: completion entry %h, trailer %h", job, entry, trailer));
     if (trailer[1:0] == 2'(OUTCOME_DECODED)) begin
@@ -475,6 +482,7 @@ module sx_lookaside_decode_tb;
     ring_log2 = plusarg_int("ring_log2", 3);
     cpl_log2 = plusarg_int("cpl_log2", 3);
     llr_fault_job = plusarg_int("llr_fault_job", -1);
+    res_fault_job = plusarg_int("res_fault_job", -1);
     intake = plusarg_int("intake", 0) != 0;
     timeout = longint'(plusarg_int("timeout", 2000000));
     rng = rng_seed(seed, 77);
@@ -501,6 +509,16 @@ module sx_lookaside_decode_tb;
       if (llr_fault_job >= u_case.desc0.size() || u_case.exp_beats[llr_fault_job] < 2)
         note_error($sformatf("+llr_fault_job=%0d names no job with a result", llr_fault_job));
       else u_host_mem.read_fault[llr_addr[llr_fault_job]>>6] = 1;
+    end
+
+    // Fail the write of the 64 bytes that hold result beat 1 of one job
+    if (res_fault_job >= 0) begin
+      if (res_fault_job >= u_case.desc0.size() || u_case.exp_beats[res_fault_job] < 4)
+        note_error($sformatf("+res_fault_job=%0d names no job with 4 result beats", res_fault_job));
+      else begin
+        res_fault_addr = res_addr[res_fault_job] + 40'(ENTRY_BYTES);
+        u_host_mem.write_fault[res_fault_addr>>6] = 1;
+      end
     end
     u_host_mem.latency = host_latency;
     u_host_mem.stall = host_stall;
