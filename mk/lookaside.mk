@@ -83,10 +83,12 @@ LOOKASIDE_DECODE_FILES := -f rtl/sx_ldpc_lookaside.f \
 .PHONY: test-lookaside-decode lookaside-decode-build
 lookaside-decode-build:
 	@mkdir -p $(LOOKASIDE_DECODE_BUILD)
-	@if [ -x $(LOOKASIDE_DECODE_SIM) ] && [ -z "$$(find rtl dv/tb dv/unit/lookaside mk -type f -newer $(LOOKASIDE_DECODE_SIM) | head -1)" ]; then \
-		echo "lookaside-decode-build: $(LOOKASIDE_DECODE_SIM) is newer than every source, kept"; \
+	@if [ -x $(LOOKASIDE_DECODE_SIM) ] && [ -f $(LOOKASIDE_DECODE_BUILD)/started ] \
+		&& [ -z "$$(find rtl dv/tb dv/unit/lookaside mk -type f -newer $(LOOKASIDE_DECODE_BUILD)/started | head -1)" ]; then \
+		echo "lookaside-decode-build: $(LOOKASIDE_DECODE_SIM) was built after every source changed, kept"; \
 	else \
 		rm -rf $(LOOKASIDE_DECODE_BUILD)/obj; \
+		touch $(LOOKASIDE_DECODE_BUILD)/started; \
 		echo "lookaside-decode-build: building sx_lookaside_decode_tb on the lookaside top"; \
 		if ! $(VERILATOR) $(LOOKASIDE_DECODE_FLAGS) -Mdir $(LOOKASIDE_DECODE_BUILD)/obj -o sim \
 			$(LOOKASIDE_DECODE_FILES) --top-module sx_lookaside_decode_tb \
