@@ -773,9 +773,22 @@ In the inline variant the ring registers are unmapped, IRQ_STATUS bits 6 and
 7 read as zero and IRQ_ENABLE bit 7 reads as zero.
 
 The ring registers (0x060 to 0x084) and the refused job registers complete in
-two cycles as described under "Registers". Every other access is passed on to
-the core's register block and takes five cycles (three wait states), or up to
-seven while the block is queueing a job.
+two cycles as described under "Registers". Every other access is passed
+straight through to the core's register block in its setup phase and also
+completes in two cycles, as in the inline variant. The exception is an access
+whose setup phase meets a job push. The block queues each descriptor by
+writing JOB_DESC0 to JOB_DESC3 and JOB_PUSH of the core, five transfers of two
+cycles each, and it alternates these transfers with your accesses. An access
+that meets one of them waits for it and completes in at most seven cycles.
+While all 32 handles are in use, the block tries a refused push again only
+every 16 cycles, and accesses in between are not delayed.
+
+The ring registers sit in a block of their own in front of the core's register
+block, which holds the other registers of both variants. Moving them into the
+core's register block would remove the push transfers, but it needs new ports
+on the core for the ring state and for a direct push into the job queue. The
+pass-through gives every access outside a push the inline timing at the cost
+of one multiplexer on the APB path, so the separate block is kept.
 
 Set RING_BASE, RING_SIZE, CPL_BASE and CPL_SIZE while the rings are empty
 (RING_HEAD equal to RING_TAIL, and no completion outstanding). The indices
@@ -823,9 +836,17 @@ LLR reads
 
 The block reads the LLR packet of every queued job in queue order, including
 jobs that will be rejected or cancelled, because the core consumes one packet
-per job. It reads ahead of the core, in bursts of up to 16 beats, with up to
-16 bursts (256 beats) outstanding, which covers 200 cycles of read latency at
-one beat a cycle. A job's reads can start as soon as it is queued.
+per job. A job's reads can start as soon as it is queued, and they run ahead
+of the core across job boundaries. Each burst ends at a 1 KiB boundary, so
+every burst of a packet has 16 beats except possibly its first and its last.
+Up to 16 bursts are outstanding and at most 32 are between issue and the
+core. A burst is issued only when the block's 256-beat buffer has room for
+all of its beats, so read data is never refused
+(``m_host_rready`` is high outside reset). The beats of a burst are passed to
+the core only once the whole burst has arrived. With bursts of 16 beats, 256
+beats cover a round trip of 200 cycles of read latency, the 16 cycles in which
+a burst arrives and a few cycles of the block's own pipeline, so the reads can
+sustain one beat (64 LLRs) a cycle.
 
 Results and completions
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -876,11 +897,21 @@ the ring. The descriptors before it are queued, and RING_TAIL stays at the
 failing descriptor until reset. DESC_ERROR is set once, and the data of
 every later descriptor read is dropped.
 
-An error response on an LLR read beat ends the job's packet at that beat. The
-beat is passed to the core as zeros with the packet's last flag, the rest of
-the job's packet is not passed on, and the core treats the missing LLRs as
-zero. The short-packet flag is set unless the failing beat is the packet's
-last beat, in which case only its LLRs are zero.
+An error response on any beat of an LLR read burst turns the whole burst
+into zeros. The block passes the job's packet on whole, so the LLRs of every
+other burst of the job arrive as read. A burst is passed on only once all of
+its beats have arrived, so a failing burst is never partly passed on. When the
+job's result has outcome 0 (decoded), the block sets the short-packet flag
+(word 0 bit 8) in the trailer that it writes to the result buffer and in the
+completion entry. A result of any other outcome is written as the core sent
+it. The status table (JOB_STATUS) does not show the flag, because it is set
+after the core.
+
+This differs from the inline rule for a short packet, where the packet ends
+early and every later LLR is zero. The lookaside rule was chosen because a
+read error in one burst says nothing about the LLRs of the job's other
+bursts, so zeroing only that burst loses the least, and the flag still tells
+you that the result rests on missing LLRs.
 
 An error response on a write of a result packet sets bit 18 of word 0 in
 that packet's completion entry. An error response on a completion write does
