@@ -15,6 +15,7 @@ import gen_cases  # noqa: E402
 from gen_cases import Case, tbs_for  # noqa: E402
 
 SEED = 7130
+BURST_BEATS = 16
 RESULT_BEAT_BYTES = 32
 
 
@@ -56,12 +57,15 @@ class LookasideCase:
         # Packet lengths are fixed by G here, so length checks do not apply
         case.checks = [check for check in case.checks if "packet" not in check[1]]
 
-        # The model decodes what the block passes on: a failing LLR beat ends
-        # the packet as zeros, and no job from a failing descriptor on is queued
+        # The model decodes what the block passes on: a failing LLR beat turns
+        # its whole burst into zeros, and no job from a failing descriptor on
+        # is queued. The host model places a faulted packet on a 1 KiB
+        # boundary, so its bursts are the 16-beat runs from beat 0.
         originals = [entry.packet.copy() for entry in case.entries]
         for job, beat in self.llr_faults:
-            packet = case.entries[job].packet[: beat + 1].copy()
-            packet[beat] = 0
+            packet = case.entries[job].packet.copy()
+            first = beat - beat % BURST_BEATS
+            packet[first:first + BURST_BEATS] = 0
             case.entries[job].packet = packet
         entries = case.entries
         if self.desc_fault is not None:

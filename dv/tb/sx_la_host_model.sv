@@ -28,6 +28,7 @@ module sx_la_host_model #(
   localparam logic [11:0] REG_CPL_TAIL = 12'h084;
   localparam int IRQ_DESC_ERROR = 6;
   localparam int IRQ_COMPLETION = 7;
+  localparam int FLAG_SHORT = 8;
   localparam int FLAG_TRUNCATED = 17;
   localparam int FLAG_WRITE_ERROR = 18;
   localparam int ENTRY_TAG_LSB = 232;
@@ -458,6 +459,9 @@ module sx_la_host_model #(
     foreach (desc0[job]) begin
       int beats;
       llr_next += addr_t'(draw(64)) * LLR_BEAT_BYTES;
+
+      // Start a faulted packet on a 1 KiB boundary, where its bursts start
+      if (llr_faulted(job)) llr_next = (llr_next + addr_t'(1023)) & ~addr_t'(1023);
       llr_addr.push_back(llr_next);
       llr_next += addr_t'(llr_beats[job]) * LLR_BEAT_BYTES;
 
@@ -617,10 +621,24 @@ module sx_la_host_model #(
     end
   endtask
 
+  // A job with a failing LLR burst
+  function automatic bit llr_faulted(int job);
+    foreach (llr_fault_job[i]) if (llr_fault_job[i] == job) return 1;
+    return 0;
+  endfunction
+
+  // Expected trailer: a decoded job with a failing LLR burst is marked short
+  function automatic res_beat_t expected_trailer(int job);
+    res_beat_t trailer;
+    trailer = exp_data[exp_first[job]+exp_beats[job]-1];
+    if (llr_faulted(job) && trailer[1:0] == 2'(OUTCOME_DECODED)) trailer[FLAG_SHORT] = 1'b1;
+    return trailer;
+  endfunction
+
   // Expected completion entry of a result
   function automatic res_beat_t expected_entry(int job);
     res_beat_t entry;
-    entry = exp_data[exp_first[job]+exp_beats[job]-1];
+    entry = expected_trailer(job);
     entry[FLAG_TRUNCATED] = exp_beats[job] * ENTRY_BYTES > result_size[job];
     entry[FLAG_WRITE_ERROR] = result_write_fault.exists(job);
     entry[ENTRY_TAG_LSB+:16] = desc3[job][31:16];
@@ -657,7 +675,7 @@ module sx_la_host_model #(
       res_beat_t got;
       addr_t address;
       address = start + addr_t'(b) * ENTRY_BYTES;
-      expected = exp_data[exp_first[job]+b];
+      expected = (b == exp_beats[job] - 1) ? expected_trailer(job) : exp_data[exp_first[job]+b];
       got = peek_entry(address);
       mask = '1;
       if (b == 0) begin
