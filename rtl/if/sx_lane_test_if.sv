@@ -24,12 +24,18 @@ interface sx_lane_test_if
   // start marks the first response window of each sub-test, and the leg
   // fields name the sub-test whose responses follow it. The beat fields
   // come with each beat and steer the network.
+  // Only testbench monitors read start and the sub-test's source, level and
+  // side, so the design leaves them unread.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                                start;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                leg;
   logic                                leg_self;
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [GROUP_W-1:0]                  leg_source;
   logic [LEG_LEVEL_W-1:0]              leg_level;
   logic                                leg_low;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                leg_far;
   logic [GROUP_W-1:0]                  beat_source;
   logic [LEG_LEVEL_W-1:0]              beat_level;
