@@ -244,21 +244,21 @@ passes were dropped) used the file list of that time.
      - 1,906.3
      - ``make synth UNITS=sx_job_front``
    * - ``sx_llr_intake``
-     - 73,082
-     - 11,934
+     - 60,538
+     - 9,665
      - 0
-     - 9,930
-     - 1,430.7
-     - 2,021.3
-     - earlier ``make -j2 synth``
+     - not recorded
+     - 1,083.3
+     - not recorded
+     - ``make synth UNITS=sx_llr_intake``, after the intake buffer was kept by rank
    * - ``sx_rate_recovery``
-     - 63,698
-     - 7,472
+     - 77,682
+     - 7,647
      - 64
-     - 25,686
-     - 783.6
-     - 1,859.0
-     - earlier ``make -j2 synth``
+     - not recorded
+     - 419.0
+     - not recorded
+     - ``make synth UNITS=sx_rate_recovery``, after the intake buffer was kept by rank
    * - ``sx_harq_combiner``
      - 177,421
      - 27,803
@@ -268,13 +268,13 @@ passes were dropped) used the file list of that time.
      - 1,347.9
      - ``make synth UNITS=sx_harq_combiner``
    * - ``sx_llr_store``
-     - 87,283
-     - 7,674
+     - 88,170
+     - 8,222
      - 252
-     - 79,162
-     - -8,874.8
-     - -3,618.5
-     - ``make synth UNITS=sx_llr_store``
+     - 79,456
+     - 493.6
+     - 2,463.9
+     - ``make synth UNITS=sx_llr_store``, after its addresses were registered beside each macro group
    * - ``sx_seq_top``
      - 56,816
      - 5,692
@@ -532,7 +532,9 @@ These paths fail the estimate. Levels count the cells on the path.
        sequencer and the readout must then send the read a cycle early (the
        inputs of their read registers), and the store must form each bank's
        enable from the next state of its bank select, so the read latency
-       does not change. Not made yet.
+       does not change. Made: each bank is 13 groups of macros, each with its
+       own address, enable and write-data registers fed a cycle early, and
+       the unit now meets the clock (+493.6 ps).
    * - ``sx_llr_store``
      - from ``load_bank`` through the write-address select of the store to
        ``written[82]`` of bank 0. One inverter drives ``bank_wr_addr[0]`` to
@@ -540,8 +542,8 @@ These paths fail the estimate. Levels count the cells on the path.
      - -3,618.5 (-2,379.9 at ``waddr_in``, -336.6 at ``wen_in``)
      - 8
      - The same for the write address and enable, from the store's load
-       column register and the array's write register a cycle early. Not
-       made yet.
+       column register and the array's write register a cycle early. Made
+       with the read address.
    * - ``sx_harq_combiner``
      - from the input ``ctx_slot[0]`` through the context table to the
        output ``ctx_ready``
