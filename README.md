@@ -46,14 +46,21 @@ top-level runs (`make test-top`, part of `make test`), every functional case
 passes: the smoke, base graph 1 and 2, HARQ error, review,
 coverage, iteration-limit and full-range random suites, reset in
 mid-traffic, and seven negative runs whose testbench faults each fire their
-check. The eight target lines that miss are listed below and in
+check. The four intake-rate target lines that miss are listed below and in
 `dv/known_issues.txt`.
 
-The lookaside top lints and elaborates clean and passes the test of its DMA
-edge (`make test-lookaside`) against a behavioural core. Its one case with the
-real core (`make test-lookaside-top`) is a rejected job, which passes, so no
-job has yet been decoded through the descriptor ring, and the top-level
-suites of the lookaside variant are not written.
+The lookaside top lints and elaborates clean and decodes jobs through its
+descriptor and completion rings with the real core. Its top-level
+testbench (`make test-lookaside-top`, `dv/tb/sx_la_tb_top.sv`) runs the
+smoke suite and the first case of the base graph 1, base graph 2 and HARQ
+error suites against the reference model, ring wrap, a full descriptor ring,
+a full completion ring, result buffers too small for their packets, SLVERR on
+a descriptor, an LLR, a result and a completion access, reset in
+mid-traffic, and an access on each port in the first cycle after reset.
+`make test-lookaside-top-long` runs the whole base graph 1, base graph 2 and
+HARQ error suites on it, outside CI. The test of its DMA edge
+(`make test-lookaside`) runs against a behavioural core, and
+`make test-lookaside-decode` (outside CI) is the designer's own decode check.
 
 Working and tested (`make test` unless noted):
 - job front end (`test-front`, `test-front-multiplier`): the register map,
@@ -82,7 +89,13 @@ Working and tested (`make test` unless noted):
   neighbours, and at the top level with stuck-at faults forced by the
   testbench (`test-faults`): a failed group mapped onto the spare, half width
   at Zc above and below 192, the array-failed state, failures during a
-  retransmission, and the order of aborted and cancelled results;
+  retransmission, the order of aborted and cancelled results, stuck shifter
+  taps at every level including those that feed other groups, the
+  abort-acknowledge race, and the seven protocol-model counterexamples
+  (EPOCH_CLOSE between pushes, a held result stream, held write responses).
+  Each group test drives the group's own columns and then the shift
+  network's cross-group legs into it, and a second sub-test charges a failing
+  leg to its source group or to its receiver;
 - the generated base-graph, lifting-size, CRC and layer-order tables, read
   back through the ROMs and compared with py3gpp (`test-rom`);
 - the bit-exact reference model against py3gpp (`test-model`);
@@ -90,7 +103,11 @@ Working and tested (`make test` unless noted):
   checks fired against the real top by faults made in the testbench
   (`test-top`);
 - the mutant table of deliberate test bugs, applied to copies
-  (`test-mutants`).
+  (`test-mutants`);
+- the lookaside variant (`test-lookaside`, `test-lookaside-top`): ring
+  reader, LLR reader, result and completion writer and host arbiter, with
+  the host memory modelled by the AXI memory BFM (random latency, reads of
+  one ID in order, SLVERR on chosen beats).
 
 ## Results
 
@@ -106,16 +123,15 @@ separately):
 
 | Point | BG1 worst / target | BG2 worst / target |
 |---|---|---|
-| rate 1/3 | 339 / 359.2 | 140 / 144.7 (Zc 36: 119 / 126.0) |
-| rate 1/2 | 227 / 247.0 | 90 / 100.7 (Zc 36: 79 / 89.7) |
+| rate 1/3 | 339 / 359.2 | 140 / 144.7 (Zc 36: 118 / 126.0) |
+| rate 1/2 | 227 / 247.0 | 90 / 100.7 (Zc 36: 78 / 89.7) |
 | rate 2/3 | 158 / 174.4 | 59 / 73.2 (Zc 36: 53 / 66.6) |
 | rate 0.9 | 83 / 102.9 | 41 / 55.6 |
-| rv 1, Zc 384 and 36 | 217 / 236.0 | 109 / 116.1 (Zc 36: 92 / 100.7) |
-| rv 2, Zc 384 and 36 | 237 / 247.0 | **105 / 102.9** (Zc 36: **98 / 90.8**) |
-| rv 3, Zc 384 and 36 | 149 / 153.5 | **98 / 85.3** (Zc 36: **98 / 85.3**) |
+| rv 1, Zc 384 and 36 | 217 / 236.0 | 109 / 116.1 (Zc 36: 91 / 100.7) |
+| rv 2, Zc 384 and 36 | 237 / 247.0 | 96 / 102.9 (Zc 36: 85 / 90.8) |
+| rv 3, Zc 384 and 36 | 149 / 153.5 | 81 / 85.3 (Zc 36: 81 / 85.3) |
 
-32 of the 36 points meet the target. The four BG2 retransmissions in bold,
-whose active rows have gaps, miss. Outside the iterations each code block
+All 36 points meet the target. Outside the iterations each code block
 pays a start-up of 22 cycles after the bank hand-over, the read-only pass
 when its last allowed iteration ends undecided, and a readout of 76 cycles
 on BG1 at Zc 384, reported under their own names in the same run.
@@ -125,15 +141,21 @@ Iteration time on the sequencer alone, steady state, for Zc of 384, 208 and
 
 | Rate | BG1 cycles / target | BG2 cycles / target |
 |---|---|---|
-| 1/3 | 345 / 363.6 | 144 / 149.1 |
+| 1/3 | 345 / 363.6 | 142 / 149.1 |
 | 1/2 | 227 / 247.0 | 90 / 100.7 |
 | 2/3 | 158 / 174.4 | 59 / 73.2 |
 | 0.9 | 83 / 102.9 | 41 / 55.6 |
 
-Of the 112 active-row sets that rv 0 to 3 produce at the grid's points, 66
-meet the target on the RTL and 46, all on BG2 with gaps, miss
-(`make test-seq-grid`; the worst, rows 0-3 and 17-41, takes 184 cycles
-against 162.3). The layer orders were searched for the gapless sets only.
+Of the 112 active-row sets that rv 0 to 3 produce at the grid's points, 95
+meet the target on the RTL and 17, all on BG2 with gaps and all walking the
+gapped order of 42 rows, miss by 0.5 to 4.1 cycles (`make test-seq-grid`).
+The BG2 layer orders come from `make schedule` (seed 38212, a 75-minute
+budget), which searches a gapless order for every row count and, where a
+gapped set still misses, a gapped order that the sequencer walks instead.
+BG1 keeps its earlier orders, because the searched ones slowed the BG1 rv 3
+points at the top level (167 against 153.5) where the model met the target. The schedule
+report (`doc/schedule_report.txt`) gives each set's lower bound over every
+layer order beside its figure.
 
 Decoder overhead per code block outside its iterations (`make test-seq`): 22
 cycles from taking a loaded bank to the first read, 1 cycle from the syndrome
@@ -146,15 +168,21 @@ only:
 
 | Path | No write backpressure | 20 % write backpressure |
 |---|---|---|
-| top level, new data, E = 2 Ncb' (`make test-top`, suite `intake`) | 63.28 | 63.28 |
-| top level, rv 2 retransmissions, E = 2 Ncb' (`make test-top`) | 60.60 | 60.52 |
-| intake and rate recovery (`make test-raterec`) | 62.9 to 63.4 | not applicable |
+| top level, new data, E = 2 Ncb' (`make test-top`, suite `intake`) | 63.73 | 63.73 |
+| top level, rv 2 retransmissions, E = 2 Ncb' (`make test-top`) | 63.79 | 63.79 |
+| lookaside, new data, host reads after 200 cycles (`make test-lookaside-top`) | 63.89 | 63.89 |
+| lookaside, rv 2 retransmissions (`make test-lookaside-top`) | 38.51 | 38.40 |
+| intake and rate recovery (`make test-raterec`) | 63.02 to 63.54 | not applicable |
 | combiner, new data, E = Ncb (`make test-harq`) | 63.28 | 50.69 |
 | combiner, retransmission, E = Ncb (`make test-harq`) | 61.14 | 51.01 |
 | combiner, repetition (`make test-harq`) | 68.09 | 66.88 |
 
-The top-level streams hold 453,144 LLRs of low-rate code blocks with
-repetition, for which the decode loop is not the bottleneck.
+The inline top-level streams time six jobs, 906,288 LLRs, of low-rate code
+blocks with E = 2 Ncb', for which the decode loop is not the bottleneck. The
+first transmissions ahead of the timed retransmissions have the same E, and
+that case runs all its jobs in one epoch. The lookaside streams run the same
+cases with the LLRs read from host memory after 200 cycles; why their
+retransmission case falls to 38.5 has not been found.
 
 Fixed-point loss at 10 % BLER, 8 iterations, 1,000 blocks a point, model
 minus py3gpp's floating-point layered decoder (`make fxloss`, outside CI, not
@@ -179,27 +207,50 @@ Online test and repair:
 | Quantity | Measured | Target | Make target |
 |---|---|---|---|
 | groups whose real shift network and array reproduce the stored signature, spare included | 25 of 25 | 25 | `test-faults` |
-| sweep time, real units | not measured at 75 %: 17,200 cycles at 83.4 % load, 2,852 cycles idle | 250,000 cycles at 75 % load | `test-faults` |
-| sweep time, behavioural neighbours | 19,570 cycles at 77.2 % load | 250,000 cycles at 75 % load | `test-online` |
-| collapsed stuck-at faults detected in one lane and its shifter slice | 61.4 % of 9,384 (63.6 % without the 184 cross-group leg bits) | 95 % | `faultsim`, outside CI |
+| sweep time, real units | 19,231 cycles at 73.3 % decoder load | 250,000 cycles at 75 % load | `test-faults` |
+| sweep time, behavioural neighbours | 62,818 cycles at 78.0 % load | 250,000 cycles at 75 % load | `test-online` |
+| collapsed stuck-at faults detected in one lane and its shifter slice | 69.44 % of 7,788 (70.16 % without 40 leg bits that have no source in the array) | 95 % | `faultsim`, outside CI |
+
+A group test holds the array for 190 to 201 cycles, and a sweep of the 25
+groups with the decoder idle takes 5,143 cycles.
 
 Synthesis estimate at the slow corner before placement, 3,000 ps clock
-(`make synth`, outside CI; each unit on its own, details in
-`doc/implementation.rst`):
+(`make synth`, outside CI; details in `doc/implementation.rst`). The full
+core is synthesized hierarchically: each unique module is mapped once (the
+400 lanes are one `sx_np_lane`) and OpenSTA times the stitched netlist, so
+paths that cross unit boundaries are timed too. The full-core run used main
+from before the store, lane and sequencer timing changes and before the
+cross-group leg test; the units changed since were run again on their own
+where the table says so.
 
-| Unit | Cells | Macros | Worst slack (ps) | Run |
-|---|---|---|---|---|
-| sx_job_front | 66,490 | 9 | 365.4 | `make synth UNITS=sx_job_front` |
-| sx_llr_intake | 72,971 | 0 | 1,430.7 | `make synth UNITS=sx_llr_intake` |
-| sx_rate_recovery | 63,698 | 64 | 783.6 | earlier `make synth` |
-| sx_harq_combiner | 177,421 | 36 | -578.0 | `make synth UNITS=sx_harq_combiner`, before the context lookup was registered |
-| sx_llr_store | 87,283 | 252 | -8,874.8 | `make synth UNITS=sx_llr_store` |
-| sx_layer_seq (sx_seq_top) | 56,816 | 0 | 382.2 | earlier `make synth` |
-| sx_shift_network (sx_shift_top) | 284,242 | 0 | 1,102.1 | earlier `make synth` |
-| sx_crc_output | 64,512 | 4 | 932.3 | `make synth UNITS=sx_crc_output` |
-| sx_online_test | 8,250 | 0 | 1,367.3 | earlier `make synth` |
-| sx_np_top | not finished | | | `make synth UNITS=sx_np_top`, stopped in technology mapping after more than an hour |
-| sx_ldpc_core under sx_ldpc_inline | not finished | | | `make synth` |
+| Unit | Cells | Macros | Area (µm²) | Worst slack (ps) | Run |
+|---|---|---|---|---|---|
+| sx_job_front | 71,212 | 9 | 12,524 | 1,008.7 | in the full core |
+| sx_llr_intake | 60,538 | 0 | not recorded | 1,083.3 | `make synth UNITS=sx_llr_intake`, on its own, after the intake buffer was kept by rank |
+| sx_rate_recovery | 77,682 | 64 | not recorded | 419.0 | `make synth UNITS=sx_rate_recovery`, on its own, after the same change |
+| sx_harq_combiner | 184,787 | 36 | 34,496 | 1,335.9 | in the full core, with the context lookup registered |
+| sx_llr_store | 90,208 | 252 | 79,920 | 537.3 | `make synth UNIT=sx_llr_store`, on its own, after its addresses were registered beside each macro group (-7,793.6 in the full core before) |
+| sx_layer_seq (sx_seq_top) | 58,406 | 0 | 7,102 | 491.7 | `make synth UNIT=sx_seq_top`, on its own, after the same change |
+| sx_shift_network | 365,990 | 0 | 41,410 | -7,128.9 | in the full core |
+| sx_np_array | 809,162 | 162 | 213,733 | -10,888.9 | in the full core, before the lane change |
+| sx_np_lane | 1,561 (123 flops) | 0 | 191.6 | 351.8 | `make synth UNITS=sx_np_lane`, after the lane change (2,105 cells, 140 flops before) |
+| sx_crc_output | 60,739 | 4 | 9,415 | 1,571.2 | in the full core |
+| sx_online_test | 8,378 | 0 | 1,074 | 2,187.6 | in the full core |
+| sx_ldpc_core under sx_ldpc_inline | 1,781,897 | 527 | 435,693 | -10,888.9 | `make synth UNIT=sx_ldpc_inline`; Yosys 51 min at 1.7 GB peak, OpenSTA 11 min at 6.5 GB peak |
+| lookaside units without the core | 83,367 | 25 | 18,181 | 529.8 | `make synth UNIT=sx_ldpc_lookaside SYN_BLACKBOX=sx_ldpc_core` |
+
+"In the full core" means `make synth UNIT=sx_ldpc_inline`, slack timed in
+the whole netlist. The LLR intake is dominated by its chunk store (8,192
+flops holding two chunks of eight 64-LLR slots, each with a hold multiplexer
+because the library has no enable flop) and then by the row gather that
+de-interleaves one row for every Qm. Rate recovery is dominated by its
+512-bit datapath: the rotator that places a run on its rank lanes, the window
+rotator that maps the combiner's position words onto rank words, and the
+forwarding select ahead of the 128 saturating adders. The shift network is
+two merged 9-level networks (up by s and down by Z - s) of 10-bit lanes with
+four inputs a level (pass, near, past a skipped group, zero), registered at
+two stage cuts, and the library's don't-use list leaves no 2:1 mux, so a
+four-input select maps to about three cells.
 
 Other figures:
 - code-block CRC check on the largest code block: 79 cycles
@@ -207,7 +258,12 @@ Other figures:
 - parameter calculator: a new job every 30 cycles, 120 cycles latency
   (`make test-front`);
 - lookaside LLR reader: 1.0 beats a cycle over 1,024 beats at 200-cycle host
-  read latency (`make test-lookaside`, against a behavioural core).
+  read latency (`make test-lookaside`, against a behavioural core);
+- `make test-top-long` (outside CI): 20 of 20 runs pass, three long random
+  runs of 400 jobs each (every lifting size of both base graphs, up to 40
+  code blocks a job, in the first run the largest transport blocks with 152
+  code blocks) and the base graph 1 and 2 suites one job at a time; about
+  1 h 30 min on a loaded machine, 13 minutes of it the build.
 
 ## Running
 
@@ -221,7 +277,8 @@ make -j3 lint elab test
 `.ci/run`, which installs what it needs and calls `make -j3 lint elab test`,
 so that lint and elab run beside the tests, and prints the run time of each
 target. Outside CI: `make test-top-long`
-(longer random runs and the largest transport blocks), `make schedule`
+(longer random runs and the largest transport blocks),
+`make test-lookaside-top-long` and `make test-lookaside-decode`, `make schedule`
 (layer orders and their stall report), `make tables`, `make fxloss`,
 `make faultsim`, `make synth`, `make pnr` and `make model` (protocol models
 with rumur).
@@ -231,76 +288,64 @@ with rumur).
 Every failing case is listed in `dv/known_issues.txt` with its reason. In
 summary:
 
-- Forced faults that the group test does not see (`test-faults`): a stuck
-  bit on one lane's LLR store write data, and stuck shifter taps at levels
-  that feed lanes of other groups, pass every group test, so an epoch
-  commits wrong decoded bits. The stored vectors enter at the shift network
-  and every source from outside the group under test is driven with zero,
-  so the bank path and the cross-group legs are never exercised. This is
-  known data corruption after a lane defect, and the extension of the test
-  access it needs changes the architecture and has not been reviewed or
-  built.
-- Test quality is 61.4 % against 95 % (`make faultsim`). kyupy's fault-free
-  simulation also differs from the recorded RTL at some lane outputs where
-  a four-valued Icarus run of the same netlist agrees with the RTL, so the
-  figure is not yet trusted.
-- The sweep time with the real units has not been measured at 75 % load.
-  The load case gives one sweep at 83.4 % load (17,200 cycles) and the
-  others with the decoder idle (2,852 cycles), and its job mix has not been
-  tuned into the 70 to 80 % window.
-- Seven protocol-model counterexamples and the abort-acknowledge race are
-  not top-level tests yet, because the MAC and memory models cannot hold
-  the result stream or write responses, or push between an abort message
-  and its acknowledge.
-- Four BG2 retransmission points of the top-level iteration grid miss the
-  target: rv 2 at Zc 384 (105 against 102.9) and at Zc 36 (98 against
-  90.8), and rv 3 at Zc 384 and 36 (98 against 85.3).
-- 46 BG2 active-row sets with gaps miss the iteration target
-  (`test-seq-grid`). The joint search over the gapless and gapped sets is in
-  `scripts/schedule.py` but has not finished a full run, so the committed
-  orders still come from the search of the gapless sets alone.
+- A stuck bit on one lane's LLR store write data passes every group test
+  (`test-faults` zc384/spare_bank_write), so an epoch commits wrong decoded
+  bits. The group test drives the shift network and the cross-group legs
+  but does not yet write its responses into the bank and read them back.
+  That needs a test write from the array and a reserved row in the store,
+  which are designed (review row R4-6) and not built. This is known data
+  corruption after a lane defect.
+- Test quality is 69.44 % against 95 % (`make faultsim`). Most undetected
+  faults lie in the lane's check-state flops, their slot selects and the
+  logic behind them, which the stored program never observes from a known
+  state. The recording of the group test (`dv/tb/sx_fault_record.sv`) also
+  starts only 48 cycles before the test.
+- 17 BG2 active-row sets with gaps miss the iteration target by 0.5 to 4.1
+  cycles (`test-seq-grid`), all on the gapped order of 42 rows. The order
+  search was tried twice; the report gives each set's lower bound, which is
+  well below the target, so a better order may exist.
 - The readout of a finished code block does not overlap the next code
   block's decode. After a zero syndrome the decoder waits for the CRC
   answer, because a failing CRC continues the same code block, so each code
   block pays its start-up (22 cycles) and its readout in series.
 - Intake rate misses 64 LLRs a clock. At the top level new data reaches
-  63.28 and rv 2 retransmissions 60.52 to 60.60 LLRs a clock. A
-  retransmission loses rate because the memory returns bursts in random
-  order while the combine pass takes them in position order, and 16 reads in
-  flight leave little margin over 200 cycles of latency. Rate recovery
-  accumulates one piece a cycle, so a run that crosses the filler start or
-  the Ncb wrap takes a second cycle and a code block's partial last chunk
-  takes Qm runs. A code block with E = Ncb = 25,344 writes 400 beats for 396
-  beats of LLRs, which bounds the combine at 63.36 LLRs a clock, and with
-  20 % of write cycles refused at 0.8 of that (50.7).
-- The layer-order ROM still holds 120,774 bits in gates, down from 150,374
-  (`make tables`).
-- Synthesis: the LLR store fails at -8,874.8 ps because one gate drives the
-  read address of 252 macro pins (and -3,618.5 ps on the write address); the
-  fix, per-group address registers fed a cycle early by the sequencer,
-  readout and array, changes three units and is not made. The HARQ
-  combiner's failing path was registered in the RTL but not synthesized
-  again. The node-processor lane builds 7 adders and 141 flops where the
-  update needs 2 and about 90. The full core has not finished synthesis on
-  this machine. No layout has completed (`make pnr`) and no gate-level
-  simulation was run. Coverage and formal proofs are not built yet.
+  63.73 and rv 2 retransmissions 63.79 LLRs a clock, because rate recovery
+  takes one run a cycle and a code block's partial last chunk still takes
+  Qm runs. A run that crosses the wrap at Ncb' takes two cycles, and the
+  first job of a stream waits for its setup. A code block with
+  E = Ncb = 25,344 writes 400 beats for 396 beats of LLRs, which bounds the
+  combine at 63.36 LLRs a clock, and with 20 % of write cycles refused at
+  50.7; new data reaches 50.69 there. The intake was reworked twice.
+- The lookaside retransmission intake case reaches only 38.5 LLRs a clock
+  since the inline intake suite it follows changed; the cause has not been
+  found. Lookaside new data reaches 63.89.
+- The layer-order ROM holds 137,298 bits in gates with the gapped orders,
+  up from 120,774.
+- Synthesis of the full core (`make synth UNIT=sx_ldpc_inline`, before
+  placement) fails on two fan-outs that are not fixed yet: the lane offset
+  in `sx_np_array` drives 2,425 pins in all 400 lanes (-10,888.9 ps), and
+  the shift amounts drive 1,601 pins each across the 400 slices
+  (-7,128.9 ps). A registered copy per group would remove each. The full
+  core was not synthesized again after the store, lane and sequencer
+  changes, and the lane still keeps 123 flops where about 90 would do. No
+  layout has completed (`make pnr`) and no gate-level simulation was run.
+  Coverage and formal proofs are not built yet.
 - Mutants (`test-mutants`): rows 14 and 19 (reset values in the LLR store
   that no test observes) and 30 (a reset value in the context table that
-  cannot be seen) survive and are listed. Rows 28 and 31 are waived as equivalent by
-  argument, because eqy did not finish on them.
-- Lookaside variant: the ring registers sit in a block at the top that
-  forwards other register accesses to the core, so those take 5 cycles
-  instead of 2 (up to 7 while a descriptor is queued). An LLR read error
-  ends the job's packet, so every later LLR of that job is zero, and an
-  error on the packet's last beat sets no short-packet flag. The testbench
-  memory model cannot serve the host port, which uses one ID for all
-  traffic, so the lookaside top-level suites still need an in-order host
-  memory model.
+  cannot be seen) survive and are listed. Rows 28 and 31 are waived as
+  equivalent by argument, because eqy did not finish on them.
+- Lookaside variant: an LLR read error sets the short-packet flag in the
+  result buffer and completion entry but not in JOB_STATUS, because the
+  core's LLR stream carries no error with a beat. IRQ_STATUS.RESULT, COMMIT
+  and ABORT rise when a packet leaves the core, before its completion entry
+  is in host memory. No lookaside case forces a lane fault, so abort entries
+  and resubmission through the ring are not exercised at its top level.
 - Several unit tests compare against a Python reference written by the same
-  designer as the RTL. The reference model, the top-level testbench and the
-  fault tests were written from the specification.
-- `make lint elab test` took 42 minutes on an idle 8-core machine
-  (`.ci/run`: lint 256 s, elab 611 s, mutants 601 s), against the
+  designer as the RTL. The reference model, the top-level testbenches and
+  the fault tests were written from the specification.
+- `make -j3 lint elab test` took 42.6 minutes of wall time on this 8-core
+  machine (`.ci/run`, lint 320 s and elab 377 s beside the tests, mutants
+  728 s, lookaside top-level suites 300 s, fault cases 522 s), against the
   half-hour aim.
 
 ## Packages
