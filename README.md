@@ -319,7 +319,7 @@ summary:
 - The lookaside retransmission intake case reaches only 38.5 LLRs a clock
   since the inline intake suite it follows changed; the cause has not been
   found. Lookaside new data reaches 63.89.
-- The layer-order ROM holds 137,298 bits in gates with the gapped orders,
+- The layer-order ROM holds 135,706 bits in gates with the gapped orders,
   up from 120,774.
 - Synthesis of the full core (`make synth UNIT=sx_ldpc_inline`, before
   placement) fails on two fan-outs that are not fixed yet: the lane offset
