@@ -913,10 +913,7 @@ module sx_la_host_model #(
           // A job whose packet met a read error may leave the rest unread
           if (job < desc0.size() && beat > 0 && host.araddr == llr_addr[(job + 1) % desc0.size()]
               && job + 1 < desc0.size()) begin
-            bit faulted;
-            faulted = 0;
-            foreach (llr_fault_job[i]) if (llr_fault_job[i] == job) faulted = 1;
-            if (faulted) begin
+            if (llr_faulted(job)) begin
               job  = job + 1;
               beat = 0;
             end
