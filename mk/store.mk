@@ -27,5 +27,5 @@ test-store:
 		status=$$?; cat $(STORE_BUILD)/run.log; \
 		$(PYTHON) dv/unit/store/collect.py --log $(STORE_BUILD)/run.log --status $$status \
 		--cases $(STORE_BUILD)/vectors/cases.txt \
-		--extra "double_buffering same_cycle_forwarding bank_waiting" \
+		--extra "double_buffering same_cycle_forwarding bank_waiting test_row" \
 		--results $(RESULTS)/test-store.txt

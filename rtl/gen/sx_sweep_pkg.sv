@@ -166,4 +166,19 @@ package sx_sweep_pkg;
   // Self test of a leg source
   localparam logic [SWEEP_MISR_W-1:0] SWEEP_LEG_SELF_SIGNATURE = 176'h75836f98fa901749ffac400a96fa1bbb973208651414;
 
+  // Bank step: load-leg vectors first, then decode-leg vectors, and the
+  // signature of the read-back
+  localparam int SWEEP_BANK_WRITES = 4;
+  localparam int SWEEP_BANK_LOAD_WRITES = 2;
+  localparam int SWEEP_BANK_READS = 6;
+
+  localparam logic [SWEEP_LEG_DATA_W-1:0] SWEEP_BANK_VECTORS[SWEEP_BANK_WRITES] = '{
+    160'hd6eac186a938f9e1d8778bd2862bd99ad359ea7f,
+    160'h29153e7956c7061e2788742d79d426652ca61580,
+    160'h74ec527aab24b60750f5dff6304225698c510e62,
+    160'h8b13ad8554db49f8af0a2009cfbdda9673aef19d
+  };
+
+  localparam logic [SWEEP_MISR_W-1:0] SWEEP_BANK_SIGNATURE = 176'h001ba5ecfbf043b5eff74311d8f44be6845866634fdf;
+
 endpackage

@@ -21,6 +21,10 @@ interface sx_bank_if
   logic [BANK_ADDR_W-1:0]        wr_addr;
   logic [LANES-1:0][POST_W-1:0]  wr_data;
 
+  // Test write of the group test. It leads its data like wr_en and goes to
+  // the test row of the bank the test engine selects, whatever wr_addr holds.
+  logic                          wr_test;
+
   // Decoding finished, bank passes to the readout
   logic                          finish_valid;
   logic                          finish_ready;
@@ -35,6 +39,7 @@ interface sx_bank_if
       input wr_en,
       input wr_addr,
       input wr_data,
+      input wr_test,
       input finish_valid,
       output finish_ready
   );
@@ -51,5 +56,5 @@ interface sx_bank_if
 
   modport datapath_in(input rd_data);
 
-  modport datapath_out(output wr_en, output wr_addr, output wr_data);
+  modport datapath_out(output wr_en, output wr_addr, output wr_data, output wr_test);
 endinterface

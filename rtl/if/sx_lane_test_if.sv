@@ -24,10 +24,13 @@ interface sx_lane_test_if
   // start marks the first response window of each sub-test, and the leg
   // fields name the sub-test whose responses follow it. The beat fields
   // come with each beat and steer the network.
-  // Only testbench monitors read start and the sub-test's source, level and
-  // side, so the design leaves them unread.
+  // The bank step writes the results of its beats marked beat_store into the
+  // store's test row, and bank marks its window.
+  // Only testbench monitors read start, bank and the sub-test's source, level
+  // and side, so the design leaves them unread.
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                start;
+  logic                                bank;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                leg;
   logic                                leg_self;
@@ -38,6 +41,7 @@ interface sx_lane_test_if
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                leg_far;
   logic [GROUP_W-1:0]                  beat_source;
+  logic                                beat_store;
   logic [LEG_LEVEL_W-1:0]              beat_level;
   logic                                beat_low;
 
@@ -55,6 +59,7 @@ interface sx_lane_test_if
       output data,
       output np_op,
       output start,
+      output bank,
       output leg,
       output leg_self,
       output leg_source,
@@ -62,6 +67,7 @@ interface sx_lane_test_if
       output leg_low,
       output leg_far,
       output beat_source,
+      output beat_store,
       output beat_level,
       output beat_low,
       input resp_valid,
@@ -78,6 +84,7 @@ interface sx_lane_test_if
       input data,
       input np_op,
       input start,
+      input bank,
       input leg,
       input leg_self,
       input leg_source,
@@ -85,6 +92,7 @@ interface sx_lane_test_if
       input leg_low,
       input leg_far,
       input beat_source,
+      input beat_store,
       input beat_level,
       input beat_low,
       output resp_valid,

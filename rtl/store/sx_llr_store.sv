@@ -17,6 +17,11 @@ module sx_llr_store
   // Half width keeps the odd lanes of column c at c + ODD_OFFSET
   localparam int ODD_OFFSET = COLS_MAX;
 
+  // The test row sits above the odd columns of half width, in the second
+  // macro row, which the two halves use only up to BANK_DEPTH - 1
+  localparam int TEST_ROW = BANK_DEPTH;
+  localparam int STORE_DEPTH = BANK_DEPTH + 1;
+
   typedef enum logic [1:0] {
     BANK_FREE     = 2'd0,
     BANK_LOADING  = 2'd1,
@@ -75,12 +80,25 @@ module sx_llr_store
   logic                                                       read_bank_q;
   logic        [      LANES-1:0][     POST_W-1:0]             read_data;
 
+  // Test row access of the bank step
+  logic                                                       hold_load;
+  logic                                                       test_write_q;
+  logic                                                       test_read_next;
+  logic                                                       test_read;
+  logic                                                       test_data_valid;
+  logic                                                       write_next;
+  logic        [BANK_ADDR_W-1:0]                              write_addr_next;
+
   assign loading = (state[0] == BANK_LOADING) || (state[1] == BANK_LOADING);
   assign decoding = (state[0] == BANK_DECODING) || (state[1] == BANK_DECODING);
 
+  // Hold claims, and the columns of the selected bank, for the bank step
+  assign hold_load = sweep.bank_hold && (load_bank == sweep.bank_select);
+
   // Handshakes; banks are claimed and decoded in turn, so load order is kept
-  assign load.claim_ready = rst_n && !loading && (state[claim_bank] == BANK_FREE);
-  assign load.col_ready = rst_n && loading && !hold_odd;
+  assign load.claim_ready = rst_n && !loading && (state[claim_bank] == BANK_FREE) &&
+      !sweep.bank_hold;
+  assign load.col_ready = rst_n && loading && !hold_odd && !hold_load;
   assign load.done_ready = rst_n && loading && !hold_odd;
   assign bank.loaded_valid = rst_n && (!decoding || bank.finish_valid) &&
       (state[next_decode] == BANK_LOADED);
@@ -197,15 +215,33 @@ module sx_llr_store
       .split              (load_split),
       .odd                (load_odd),
       .in_data            (load_column),
+      .test_next          (sweep.bank_load),
+      .test_group         (sweep.bank_group),
+      .test_data          (sweep.bank_load_data),
       .out_data           (load_data)
   );
 
-  // Share each bank's read port between the decoder and the readout. The
-  // decoder and the readout give their addresses a cycle ahead, and so does
-  // the write side.
-  assign read_next      = bank.rd_en || readout.rd_en;
-  assign read_addr_next = readout.rd_en ? readout.rd_addr : bank.rd_addr;
-  assign forward_next   = read_next && bank.wr_en && (bank.wr_addr == read_addr_next);
+  // Read the test row in a decode-leg test write's own cycle, through the
+  // forward, and in the cycle after every test write, from the RAM
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      test_write_q <= 1'b0;
+    end else begin
+      test_write_q <= bank.wr_test || sweep.bank_load;
+    end
+  end
+
+  assign test_read_next  = bank.wr_test || test_write_q;
+
+  // Share each bank's read port between the decoder, the readout and the
+  // test. All three give their addresses a cycle ahead, and so does the
+  // write side.
+  assign read_next       = bank.rd_en || readout.rd_en || test_read_next;
+  assign read_addr_next  = readout.rd_en ? readout.rd_addr :
+      (test_read_next ? BANK_ADDR_W'(TEST_ROW) : bank.rd_addr);
+  assign write_next      = bank.wr_en || bank.wr_test;
+  assign write_addr_next = bank.wr_test ? BANK_ADDR_W'(TEST_ROW) : bank.wr_addr;
+  assign forward_next    = read_next && write_next && (write_addr_next == read_addr_next);
 
   // Steer writes and reads to the banks
   always_comb begin
@@ -215,17 +251,31 @@ module sx_llr_store
         bank_wr_en[b]   = 1'b1;
         bank_wr_load[b] = 1'b1;
         bank_wr_addr[b] = load_addr_next;
+      end else if (sweep.bank_load && sweep.bank_select == 1'(b)) begin
+        bank_wr_en[b]   = 1'b1;
+        bank_wr_load[b] = 1'b1;
+        bank_wr_addr[b] = BANK_ADDR_W'(TEST_ROW);
+      end else if (bank.wr_test) begin
+        bank_wr_en[b]   = sweep.bank_select == 1'(b);
+        bank_wr_load[b] = 1'b0;
+        bank_wr_addr[b] = BANK_ADDR_W'(TEST_ROW);
       end else begin
         bank_wr_en[b]   = bank.wr_en && decoding_next && (decode_bank_next == 1'(b));
         bank_wr_load[b] = 1'b0;
         bank_wr_addr[b] = bank.wr_addr;
       end
-      bank_rd_en[b] = read_next && decoding_next && (decode_bank_next == 1'(b));
+      if (test_read_next) begin
+        bank_rd_en[b] = sweep.bank_select == 1'(b);
+      end else begin
+        bank_rd_en[b] = read_next && decoding_next && (decode_bank_next == 1'(b));
+      end
     end
   end
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
-    sx_store_bank u_bank (
+    sx_store_bank #(
+        .DEPTH(STORE_DEPTH)
+    ) u_bank (
         .clk         (clk),
         .rst_n       (rst_n),
         .clear       (bank_clear[b]),
@@ -244,11 +294,13 @@ module sx_llr_store
   // Register the read and its forward check with the bank ports
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      read    <= 1'b0;
-      forward <= 1'b0;
+      read      <= 1'b0;
+      forward   <= 1'b0;
+      test_read <= 1'b0;
     end else begin
-      read    <= read_next;
-      forward <= forward_next;
+      read      <= read_next;
+      forward   <= forward_next;
+      test_read <= test_read_next;
     end
   end
 
@@ -259,7 +311,7 @@ module sx_llr_store
       read_bank_q <= 1'b0;
     end else if (read) begin
       forward_q   <= forward;
-      read_bank_q <= decode_bank;
+      read_bank_q <= test_read ? sweep.bank_select : decode_bank;
     end
   end
 
@@ -281,6 +333,23 @@ module sx_llr_store
   end
 
   assign bank.rd_data = read_data;
+
+  // Return the test row's lanes of the group under test
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      test_data_valid       <= 1'b0;
+      sweep.bank_read_valid <= 1'b0;
+    end else begin
+      test_data_valid       <= test_read;
+      sweep.bank_read_valid <= test_data_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (test_data_valid) begin
+      sweep.bank_read_data <= read_data[int'(sweep.bank_group)*GROUP_LANES+:GROUP_LANES];
+    end
+  end
 
   // Hard decisions for the readout
   for (genvar p = 0; p < LANES; p++) begin : g_hard

@@ -33,7 +33,15 @@ module sx_llr_store_chk
     input array_mode_e                                   mode,
     input logic                                          half_high,
     input logic        [LOGICAL_GROUPS-1:0][GROUP_W-1:0] logical_to_physical,
-    input logic                                          bank_waiting
+    input logic                                          bank_waiting,
+    input logic                                          load_next,
+    input logic                                          load_bank_next,
+    input logic                                          bank_wr_test,
+    input logic                                          bank_hold,
+    input logic                                          bank_select,
+    input logic                                          bank_load,
+    input logic                                          test_read_next,
+    input logic                                          bank_read_valid
 );
 
   localparam logic [1:0] FREE = 2'd0;
@@ -233,6 +241,39 @@ module sx_llr_store_chk
       (state0 == LOADED) || (state1 == LOADED)
   ));
 
+  // Both banks are free after reset, so none waits in the first cycle
+  a_bank_waiting_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(rst_n) |-> !bank_waiting);
+
+  // A test write takes the write port of the selected bank only while the
+  // load is held, and never meets a load write to that bank
+  a_test_write_held :
+  assert property (@(posedge clk) disable iff (!rst_n) bank_wr_test || bank_load |-> bank_hold);
+
+  a_test_write_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bank_wr_test || bank_load |-> !(load_next && load_bank_next == bank_select));
+
+  a_test_legs_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(bank_wr_test && bank_load));
+
+  a_test_no_claim :
+  assert property (@(posedge clk) disable iff (!rst_n) bank_hold |-> !claim_ready);
+
+  // The test row is read only while the decoder and the readout are idle
+  a_test_read_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      test_read_next |-> !bank_rd_en && !readout_rd_en && !bank_wr_en);
+
+  // Every test read comes back three cycles later
+  a_test_read_return :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n, 3) |-> bank_read_valid == $past(test_read_next, 3));
+
+  c_test_load_while_loading :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      bank_load && (state0 == LOADING || state1 == LOADING));
+
   c_both_loaded :
   cover property (@(posedge clk) disable iff (!rst_n) (state0 == LOADED) && (state1 == LOADED));
 
@@ -276,5 +317,13 @@ bind sx_llr_store sx_llr_store_chk u_sx_llr_store_chk (
     .mode               (repair.mode),
     .half_high          (repair.half_high),
     .logical_to_physical(repair.logical_to_physical),
-    .bank_waiting       (sweep.bank_waiting)
+    .bank_waiting       (sweep.bank_waiting),
+    .load_next          (load_next),
+    .load_bank_next     (load_bank_next),
+    .bank_wr_test       (bank.wr_test),
+    .bank_hold          (sweep.bank_hold),
+    .bank_select        (sweep.bank_select),
+    .bank_load          (sweep.bank_load),
+    .test_read_next     (test_read_next),
+    .bank_read_valid    (sweep.bank_read_valid)
 );

@@ -2,7 +2,9 @@
 
 module sx_store_bank
   import sx_pkg::*;
-(
+#(
+    parameter int DEPTH = BANK_DEPTH
+) (
     input  logic                               clk,
     input  logic                               rst_n,
     input  logic                               clear,
@@ -32,8 +34,8 @@ module sx_store_bank
   logic [BANK_ADDR_W-1:0] rd_addr;
 
   // One flag per column address; a claim clears them instead of the RAM
-  logic [ BANK_DEPTH-1:0] written;
-  logic [ BANK_DEPTH-1:0] read_select;
+  logic [      DEPTH-1:0] written;
+  logic [      DEPTH-1:0] read_select;
 
   // Register the flag copy. Each copy is marked keep, because synthesis merges
   // registers with equal inputs and would undo the split of the fanout.
@@ -54,7 +56,7 @@ module sx_store_bank
     rd_addr <= rd_addr_next;
   end
 
-  for (genvar a = 0; a < BANK_DEPTH; a++) begin : g_flag
+  for (genvar a = 0; a < DEPTH; a++) begin : g_flag
     always_ff @(posedge clk) begin
       if (!rst_n || clear) begin
         written[a] <= 1'b0;
@@ -119,7 +121,7 @@ module sx_store_bank
     end
 
     sx_ram_1r1w #(
-        .DEPTH(BANK_DEPTH),
+        .DEPTH(DEPTH),
         .WIDTH(COUNT * POST_W)
     ) u_ram (
         .clk    (clk),

@@ -10,6 +10,10 @@ module sx_store_scatter
     input  logic                                          split,
     input  logic                                          odd,
     input  logic        [        ZC_MAX-1:0][  LLR_W-1:0] in_data,
+    // Test vector for one physical group, written in the next cycle
+    input  logic                                          test_next,
+    input  logic        [       GROUP_W-1:0]              test_group,
+    input  logic        [   GROUP_LANES-1:0][ POST_W-1:0] test_data,
     output logic        [         LANES-1:0][ POST_W-1:0] out_data
 );
 
@@ -28,6 +32,8 @@ module sx_store_scatter
   endfunction
 
   logic [ GROUPS-1:0][CANDIDATES-1:0] select_q;
+  logic [ GROUPS-1:0]                 test_select_q;
+  logic [GROUP_LANES-1:0][POST_W-1:0] test_data_q;
   logic [ ZC_MAX-1:0][     LLR_W-1:0] source;
   logic [GROUP_W-1:0]                 active_groups;
 
@@ -44,13 +50,32 @@ module sx_store_scatter
           if (!rst_n) begin
             select_q[q][c] <= 1'b0;
           end else begin
-            select_q[q][c] <= (GROUP_W'(LOGICAL) < active_groups) &&
+            select_q[q][c] <= !test_next && (GROUP_W'(LOGICAL) < active_groups) &&
                 (logical_to_physical[LOGICAL] == GROUP_W'(q));
           end
         end
       end else begin : g_none
         assign select_q[q][c] = 1'b0;
       end
+    end
+  end
+
+  // Take the test vector in place of every column for one write. It reaches
+  // the bank's lane mux through the same OR as a column, so the test covers
+  // the load leg of each lane of its group.
+  for (genvar q = 0; q < GROUPS; q++) begin : g_test_select
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        test_select_q[q] <= 1'b0;
+      end else begin
+        test_select_q[q] <= test_next && (test_group == GROUP_W'(q));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (test_next) begin
+      test_data_q <= test_data;
     end
   end
 
@@ -82,7 +107,8 @@ module sx_store_scatter
         end
       end
 
-      assign out_data[q*GROUP_LANES+i] = pick[0] | pick[1] | pick[2] | pick[3];
+      assign out_data[q*GROUP_LANES+i] = pick[0] | pick[1] | pick[2] | pick[3] |
+          (test_select_q[q] ? test_data_q[i] : '0);
     end
   end
 

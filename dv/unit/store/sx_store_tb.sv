@@ -58,6 +58,12 @@ module sx_store_tb;
   logic  [   LANES-1:0][POST_W-1:0] drive_expected;
   logic  [   LANES-1:0]             drive_mask;
 
+  // Test row of the bank step: expected read-back, and what the hold saw
+  logic  [GROUP_LANES-1:0][POST_W-1:0] test_expected[$];
+  int                               test_reads;
+  int                               test_errors;
+  int                               hold_errors;
+
   always #1 clk = ~clk;
 
   sx_load_if load_if ();
@@ -122,6 +128,24 @@ module sx_store_tb;
     check_readout  <= issue_readout;
     expected_q     <= issue_expected;
     mask_q         <= issue_mask;
+  end
+
+  // Compare each read-back of the test row with the writes in order
+  always @(posedge clk) begin
+    if (rst_n && sweep_if.bank_read_valid) begin
+      test_reads++;
+      if (test_expected.size() == 0) begin
+        $display("store: test row read-back with none expected");
+        test_errors++;
+      end else begin
+        logic [GROUP_LANES-1:0][POST_W-1:0] want;
+        want = test_expected.pop_front();
+        if (sweep_if.bank_read_data !== want) begin
+          $display("store: test row read %h expected %h", sweep_if.bank_read_data, want);
+          test_errors++;
+        end
+      end
+    end
   end
 
   // Give the write data in the cycle after its address
@@ -260,6 +284,99 @@ module sx_store_tb;
     idle(3);
   endtask
 
+  // Write the test row of one bank through both legs and read it back
+  task automatic test_row_step(int bank, int group);
+    logic [GROUP_LANES-1:0][POST_W-1:0] vector;
+    sweep_if.bank_select = 1'(bank);
+    sweep_if.bank_group  = GROUP_W'(group);
+    sweep_if.bank_hold   = 1'b1;
+    idle(2);
+    for (int w = 0; w < 4; w++) begin
+      for (int i = 0; i < GROUP_LANES; i++) vector[i] = POST_W'($urandom);
+      if (w < 2) begin
+        sweep_if.bank_load      = 1'b1;
+        sweep_if.bank_load_data = vector;
+        test_expected.push_back(vector);
+      end else begin
+        bank_if.wr_test = 1'b1;
+        drive_wr_data   = {LANES * POST_W{1'b1}};
+        drive_wr_data[group*GROUP_LANES+:GROUP_LANES] = vector;
+        test_expected.push_back(vector);
+        test_expected.push_back(vector);
+      end
+      idle(1);
+      sweep_if.bank_load = 1'b0;
+      bank_if.wr_test    = 1'b0;
+      idle(1);
+    end
+    idle(6);
+    sweep_if.bank_hold = 1'b0;
+  endtask
+
+  // Hold the load around the test step while a bank loads, then finish it
+  task automatic case_test_row();
+    int load_bank;
+    $display("store: running test_row");
+    test_reads  = 0;
+    test_errors = 0;
+    hold_errors = 0;
+
+    // Test both banks while they are free
+    for (int b = 0; b < 2; b++) begin
+      test_row_step(b, 0);
+      test_row_step(b, GROUPS - 1);
+      test_row_step(b, 11);
+    end
+
+    // Claim a bank and keep loading it through the step of each bank
+    load_bank = int'(dut.claim_bank);
+    load_if.claim_zc    = zc_t'(ZC_MAX);
+    load_if.done_cb     = '0;
+    load_if.done_cb.zc  = zc_t'(ZC_MAX);
+    load_if.claim_valid = 1'b1;
+    wait_ready(load_if.claim_ready);
+    load_if.claim_valid = 1'b0;
+    for (int b = 0; b < 2; b++) begin
+      fork
+        test_row_step(b, 11);
+        begin
+          for (int k = 0; k < 20; k++) begin
+            load_if.col_valid = 1'b1;
+            load_if.col       = col_t'(k);
+            load_if.col_data  = {ZC_MAX{8'h5a}};
+            @(posedge clk);
+            if (load_if.col_ready && sweep_if.bank_hold && b == load_bank) hold_errors++;
+            @(negedge clk);
+          end
+          load_if.col_valid = 1'b0;
+        end
+        begin
+          // Offer a claim that the hold must refuse
+          repeat (12) begin
+            @(posedge clk);
+            if (sweep_if.bank_hold && load_if.claim_ready) hold_errors++;
+          end
+        end
+      join
+    end
+    load_if.done_valid = 1'b1;
+    wait_ready(load_if.done_ready);
+    load_if.done_valid = 1'b0;
+
+    // Decode the loaded bank and free it
+    bank_if.loaded_ready = 1'b1;
+    do @(posedge clk); while (!bank_if.loaded_valid);
+    @(negedge clk);
+    bank_if.loaded_ready = 1'b0;
+    bank_if.finish_valid = 1'b1;
+    wait_ready(bank_if.finish_ready);
+    bank_if.finish_valid = 1'b0;
+    idle(4);
+    if (test_expected.size() != 0) test_errors += test_expected.size();
+    $display("store: test row gave %0d read-backs, %0d wrong, %0d hold errors", test_reads,
+             test_errors, hold_errors);
+  endtask
+
   task automatic report(string name, int errors);
     if (errors == 0) $display("PASS %s", name);
     else $display("FAIL %s (%0d errors)", name, errors);
@@ -319,6 +436,15 @@ module sx_store_tb;
     readout_if.rd_addr   = '0;
     drive_expected       = '0;
     drive_mask           = '0;
+    bank_if.wr_test      = 1'b0;
+    sweep_if.bank_hold   = 1'b0;
+    sweep_if.bank_select = 1'b0;
+    sweep_if.bank_group  = '0;
+    sweep_if.bank_load   = 1'b0;
+    sweep_if.bank_load_data = '0;
+    test_reads           = 0;
+    test_errors          = 0;
+    hold_errors          = 0;
     overlap_columns      = 0;
     claim_blocked        = 0;
     forwards             = 0;
@@ -346,6 +472,8 @@ module sx_store_tb;
       idle(4);
     end
 
+    case_test_row();
+
     // Read counts show that the case checked something
     for (int c = 0; c < cases; c++) begin
       if (case_reads[c] == 0) case_errors[c]++;
@@ -356,6 +484,7 @@ module sx_store_tb;
     report("double_buffering", (overlap_columns == 0) + (claim_blocked == 0) + order_errors);
     report("same_cycle_forwarding", forwards == 0);
     report("bank_waiting", waiting_errors + (waiting_seen == 0));
+    report("test_row", test_errors + hold_errors + (test_reads != 6 * 8));
     $finish;
   end
 
