@@ -31,6 +31,7 @@ module sx_fault_sweep_mon (
   // Leg sub-tests: the window in progress, the grant's receiver, a failing
   // primary awaiting its arbiter, and the groups the charge rule names
   bit window_leg;
+  bit window_bank;
   bit window_self;
   int window_source;
   int window_index;
@@ -40,6 +41,8 @@ module sx_fault_sweep_mon (
   int primary_source;
   int leg_windows;
   int leg_missed;
+  int bank_windows;
+  int bank_missed;
   bit charged[GROUPS];
 
   // Sweeps and decoder load
@@ -79,6 +82,9 @@ module sx_fault_sweep_mon (
     primary_source = 0;
     leg_windows = 0;
     leg_missed = 0;
+    bank_windows = 0;
+    bank_missed = 0;
+    window_bank = 0;
     foreach (charged[g]) charged[g] = 0;
     sweeping = 0;
     pass_seen = 0;
@@ -120,6 +126,7 @@ module sx_fault_sweep_mon (
         testing = 1;
         test_group = int'(`SX_FAULT_CORE.lane_test.group);
         window_leg = `SX_FAULT_CORE.lane_test.leg;
+        window_bank = `SX_FAULT_CORE.lane_test.bank;
         window_self = `SX_FAULT_CORE.lane_test.leg_self;
         window_source = int'(`SX_FAULT_CORE.lane_test.leg_source);
         window_index = int'(`SX_FAULT_CORE.lane_test.leg_level) * 4
@@ -127,7 +134,13 @@ module sx_fault_sweep_mon (
         beats = 0;
         state = '0;
       end
-      if (testing && `SX_FAULT_CORE.lane_test.resp_valid) begin
+      // A bank step compacts the store's read-back of its test row, not the
+      // array's responses to its beats
+      if (testing && window_bank && `SX_FAULT_CORE.sweep.bank_read_valid) begin
+        state = misr_step(state, SWEEP_RESP_W'(`SX_FAULT_CORE.sweep.bank_read_data));
+        beats++;
+      end
+      if (testing && !window_bank && `SX_FAULT_CORE.lane_test.resp_valid) begin
         state = misr_step(state, {
                           `SX_FAULT_CORE.lane_test.resp_flags, `SX_FAULT_CORE.lane_test.resp_data
                           });
@@ -146,6 +159,18 @@ module sx_fault_sweep_mon (
   // goes through the charge rule
   function automatic void finish_window();
     bit match;
+    if (window_bank) begin
+      testing = 0;
+      window_bank = 0;
+      bank_windows++;
+      if (beats != SWEEP_BANK_READS || state != SWEEP_BANK_SIGNATURE) begin
+        bank_missed++;
+        $display("[%0d] sweep_mon: bank step of group %0d gave %h after %0d read-backs, stored %h",
+                 cycle, test_group, state, beats, SWEEP_BANK_SIGNATURE);
+        charge(test_group, "bank step failed");
+      end
+      return;
+    end
     if (!window_leg) begin
       finish_test();
       return;
@@ -279,9 +304,9 @@ module sx_fault_sweep_mon (
       if (mismatched[g] > 0 && !failed[g])
         note_error($sformatf("group %0d missed the stored signature but is not marked failed", g));
       if (charged[g] && !forced[g])
-        note_error($sformatf("leg sub-tests charge group %0d, which has no forced fault", g));
+        note_error($sformatf("sub-tests charge group %0d, which has no forced fault", g));
       if (charged[g] && !failed[g])
-        note_error($sformatf("leg sub-tests charge group %0d, which is not marked failed", g));
+        note_error($sformatf("sub-tests charge group %0d, which is not marked failed", g));
       if (failed[g] && mismatched[g] == 0 && !charged[g])
         note_error($sformatf("group %0d is marked failed but matched the stored signature", g));
       if (need_all && !forced[g] && matched[g] == 0)
@@ -292,6 +317,8 @@ module sx_fault_sweep_mon (
 `ifdef SX_LANE_TEST_LEG
     $display("sweep_mon: %0d leg sub-tests, %0d missed their stored signature", leg_windows,
              leg_missed);
+    $display("sweep_mon: %0d bank steps, %0d missed their stored signature", bank_windows,
+             bank_missed);
 `else
     $display("sweep_mon: built without leg sub-tests (SX_LANE_TEST_LEG undefined)");
 `endif

@@ -60,7 +60,8 @@ module sx_test_sweep
     SWEEP_DECIDE,
     SWEEP_STREAM,
     SWEEP_DRAIN,
-    SWEEP_ARBITRATE
+    SWEEP_ARBITRATE,
+    SWEEP_BANK
   } sweep_state_e;
 
   // A failing leg sub-test is followed by the other receiver of the same tap,
@@ -89,6 +90,12 @@ module sx_test_sweep
   logic                                           leaving;
   logic                                           yielding;
   logic                                           column_pass;
+  logic                                           bank_start;
+  logic                                           bank_open_q;
+  logic                                           bank_beat;
+  logic         [           DATA_W-1:0]           bank_beat_data;
+  logic                                           bank_done;
+  logic                                           bank_pass;
   logic                                           near_done;
   logic                                           far_done;
   logic                                           start_phase;
@@ -149,6 +156,7 @@ module sx_test_sweep
   logic         [  LEG_LEVEL_W-1:0]               beat_level_q;
   logic                                           beat_low_q;
   logic         [      GROUP_W-1:0]               beat_source_q;
+  logic                                           beat_store_q;
 
   // Responses
   logic         [ SWEEP_MISR_W-1:0]               misr_q;
@@ -236,15 +244,18 @@ module sx_test_sweep
     partner_ok = usable(partner);
   end
 
-  // Charge a failure: a column test to its group, a leg to the source when
-  // the second reader or the source's own path fails too, else to the receiver
-  assign charge = (state == SWEEP_DECIDE) && (leg_q ? role != ROLE_PRIMARY : !group_ok);
+  // Charge a failure: a column test or a bank step to its group, a leg to the
+  // source when the second reader or the source's own path fails too, else
+  // to the receiver
+  assign charge = ((state == SWEEP_DECIDE) && (leg_q ? role != ROLE_PRIMARY : !group_ok)) ||
+      ((state == SWEEP_BANK) && bank_done && !bank_pass);
   assign charge_group = (leg_q && !group_ok) ? leg_source_q : group;
   // A grant that was not forced hands the array back between its column
   // test and each leg phase when a loaded bank waits, so that a code block
   // waits at most one part of a group test
   assign yielding    = sweep.bank_waiting && !force_due;
-  assign column_pass = (state == SWEEP_DECIDE) && !leg_q && group_ok;
+  assign bank_start  = (state == SWEEP_DECIDE) && !leg_q && group_ok;
+  assign column_pass = (state == SWEEP_BANK) && bank_done && bank_pass;
   assign near_done   = (state == SWEEP_DRAIN) && queue_count == '0 && !check_q && !stream_fail_q &&
       !far_phase;
   assign far_done    = (state == SWEEP_DRAIN) && queue_count == '0 && !check_q && !stream_fail_q &&
@@ -431,12 +442,23 @@ module sx_test_sweep
             sweep_fail <= 1'b1;
             fail_group <= charge_group;
             state      <= SWEEP_IDLE;
+          end else begin
+            // Column test passed: write and read back the bank in this grant
+            state <= SWEEP_BANK;
+          end
+        end
+        SWEEP_BANK: begin
+          timer <= '0;
+          if (charge) begin
+            sweep_fail <= 1'b1;
+            fail_group <= charge_group;
+            state      <= SWEEP_IDLE;
           end else if (group_done) begin
             group <= group + 1'b1;
             state <= SWEEP_PICK;
-          end else begin
-            // Column test passed: start the legs, in a new grant if the
-            // array is handed back
+          end else if (column_pass) begin
+            // Bank step passed: start the legs, in a new grant if the array
+            // is handed back
             far_phase  <= next_far;
             leg_q      <= 1'b1;
             streaming  <= 1'b1;
@@ -527,7 +549,7 @@ module sx_test_sweep
     if (!rst_n) begin
       beat_valid_q <= 1'b0;
     end else begin
-      beat_valid_q <= (state == SWEEP_DRIVE) || issue_now;
+      beat_valid_q <= (state == SWEEP_DRIVE) || issue_now || bank_beat;
     end
   end
 
@@ -539,7 +561,12 @@ module sx_test_sweep
   endfunction
 
   always_ff @(posedge clk) begin
-    if (issue_now) begin
+    beat_store_q <= bank_beat;
+    if (bank_beat) begin
+      beat_q                      <= '0;
+      beat_q[DATA_W-1:0]          <= bank_beat_data;
+      beat_q[DATA_W+SHIFT_W+:2]   <= NP_OP_PASS;
+    end else if (issue_now) begin
       beat_q                      <= '0;
       beat_q[DATA_W-1:0]          <= SWEEP_LEG_VECTORS[issue_beat];
       beat_q[DATA_W+SHIFT_W+:2]   <= NP_OP_PASS;
@@ -570,7 +597,10 @@ module sx_test_sweep
   assign lane_test.rotate = beat_q[DATA_W+:SHIFT_W];
   assign lane_test.np_op = beat_q[DATA_W+SHIFT_W+:2];
   assign lane_test.stage = beat_q[DATA_W+SHIFT_W+2+:2];
-  assign lane_test.start = ((state == SWEEP_SETTLE) && (timer == '0)) || stream_start;
+  assign lane_test.start = ((state == SWEEP_SETTLE) && (timer == '0)) || stream_start ||
+      bank_open_q;
+  assign lane_test.bank = (state == SWEEP_BANK);
+  assign lane_test.beat_store = beat_store_q;
   assign lane_test.leg = leg_q;
   assign lane_test.leg_self = (role == ROLE_SELF);
   assign lane_test.leg_far = leg_far_q;
@@ -590,6 +620,34 @@ module sx_test_sweep
       lane_test.leg_source = leg_source_q;
       lane_test.leg_level  = leg_level_q;
       lane_test.leg_low    = leg_low_q;
+    end
+  end
+
+  // Write and read back the test row of a bank after the column test. The
+  // first cycle of the step opens its window for the monitors.
+  sx_test_bank u_bank (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (bank_start),
+      .group     (group),
+      .beat      (bank_beat),
+      .beat_data (bank_beat_data),
+      .done      (bank_done),
+      .pass      (bank_pass),
+      .hold      (sweep.bank_hold),
+      .select    (sweep.bank_select),
+      .read_group(sweep.bank_group),
+      .load      (sweep.bank_load),
+      .load_data (sweep.bank_load_data),
+      .read_valid(sweep.bank_read_valid),
+      .read_data (sweep.bank_read_data)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bank_open_q <= 1'b0;
+    end else begin
+      bank_open_q <= bank_start;
     end
   end
 

@@ -97,7 +97,7 @@ module sx_online_tb;
   int sweeps_failed;
   int group_tests;
   logic sweep_active_q;
-  int broken[GROUPS];
+  int broken[GROUPS];  // 1: column response, 2: bank write path
   int failed_expect[GROUPS];
 
   // Stream of results and messages at the output
@@ -436,6 +436,16 @@ module sx_online_tb;
   logic [RESP_LAG-1:0] resp_valid_pipe;
   logic [RESP_W-1:0] resp_pipe[RESP_LAG];
   logic test_active_q;
+  bit sub_bank;
+  int bank_beats;
+  int bank_steps;
+
+  // Store model of the bank step: each read-back is due a fixed time after
+  // its write, three cycles after its read (load leg one read, decode leg
+  // two, in the write cycle and the next)
+  logic [LEG_DATA_W-1:0] bank_due[longint];
+  logic bank_read_valid_q;
+  logic [LEG_DATA_W-1:0] bank_read_data_q;
 
   initial begin
     string path;
@@ -473,6 +483,11 @@ module sx_online_tb;
   task automatic close_subtest();
     if (!sub_open) return;
     sub_open = 0;
+    if (sub_bank) begin
+      if (bank_beats != 2) fail($sformatf("bank step of %0d beats", bank_beats));
+      bank_steps++;
+      return;
+    end
     if (!sub_leg && beat_count != BEATS && !broken[sub_group]) begin
       fail($sformatf("group test of %0d beats", beat_count));
     end
@@ -493,8 +508,10 @@ module sx_online_tb;
         close_subtest();
         sub_open = 1;
         sub_leg = test_bus.leg;
+        sub_bank = test_bus.bank;
         sub_group = int'(test_bus.group);
         beat_count = 0;
+        bank_beats = 0;
       end
       if (!test_bus.active && test_active_q) begin
         group_tests++;
@@ -502,7 +519,17 @@ module sx_online_tb;
       end
       answer = 'x;
       if (test_bus.active && test_bus.valid && !sub_open) fail("beat outside a sub-test");
-      if (test_bus.active && test_bus.valid && test_bus.leg) begin
+      if (test_bus.active && test_bus.valid && test_bus.beat_store) begin
+        // Bank step beat: pass a vector at stage 0 and write it to the test row
+        if (!sub_bank) fail("bank beat outside a bank step");
+        if (test_bus.stage != 2'd0 || test_bus.rotate != '0 || test_bus.np_op != 2'd0)
+          fail("bank beat is not a pass at stage 0");
+        answer = '0;
+        answer[LEG_DATA_W-1:0] = test_bus.data;
+        bank_schedule(cycle + 7, test_bus.data);
+        bank_schedule(cycle + 8, test_bus.data);
+        bank_beats++;
+      end else if (test_bus.active && test_bus.valid && test_bus.leg) begin
         logic [BEAT_W-1:0] want;
         logic [BEAT_W-1:0] got;
         int id;
@@ -532,7 +559,7 @@ module sx_online_tb;
         if (got !== want) fail($sformatf("group test beat %0d differs from the program", k));
         answer = resp_rom[k%BEATS];
         // A broken group flips one response bit
-        if (broken[test_bus.group] && k == 40) answer[37] = ~answer[37];
+        if (broken[test_bus.group] == 1 && k == 40) answer[37] = ~answer[37];
         beat_count = k + 1;
       end
       resp_valid_pipe <= {resp_valid_pipe[RESP_LAG-2:0], test_bus.active && test_bus.valid};
@@ -540,6 +567,33 @@ module sx_online_tb;
       for (int i = 1; i < RESP_LAG; i++) resp_pipe[i] <= resp_pipe[i-1];
     end
   end
+
+  task automatic bank_schedule(longint due, logic [LEG_DATA_W-1:0] data);
+    if (bank_due.exists(due)) fail("two bank read-backs due in one cycle");
+    // A broken bank write path holds one bit of lane 9 high
+    if (broken[int'(sweep_bus.bank_group)] == 2) data[9*POST_W+8] = 1'b1;
+    bank_due[due] = data;
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bank_due.delete();
+      bank_read_valid_q <= 1'b0;
+    end else begin
+      if (sweep_bus.bank_load) begin
+        if (!sweep_bus.bank_hold) fail("bank load write without the hold");
+        bank_schedule(cycle + 4, sweep_bus.bank_load_data);
+      end
+      bank_read_valid_q <= bank_due.exists(cycle + 1);
+      if (bank_due.exists(cycle + 1)) begin
+        bank_read_data_q <= bank_due[cycle+1];
+        bank_due.delete(cycle + 1);
+      end
+    end
+  end
+
+  assign sweep_bus.bank_read_valid = bank_read_valid_q;
+  assign sweep_bus.bank_read_data  = bank_read_data_q;
 
   assign test_bus.resp_valid = resp_valid_pipe[RESP_LAG-1];
   assign test_bus.resp_data  = resp_pipe[RESP_LAG-1][GROUP_LANES*POST_W-1:0];
@@ -849,6 +903,11 @@ module sx_online_tb;
     failed_expect[g] = 1;
   endtask
 
+  task automatic break_bank(int g);
+    broken[g] = 2;
+    failed_expect[g] = 1;
+  endtask
+
   // Wait for the abort of a broken group and check the map after it
   task automatic wait_repair(int limit);
     int spent = 0;
@@ -1109,6 +1168,22 @@ module sx_online_tb;
     run_leg_case(0);
   endtask
 
+  // A stuck bit on one lane's bank write path passes the column test, fails
+  // the bank step and maps the group out like any other failure
+  task automatic case_bank_write();
+    reset_case("bank_write_path");
+    bank_steps = 0;
+    push_jobs(6);
+    wait (jobs_started == 2);
+    break_bank(11);
+    wait_repair(200000);
+    if (repair_bus.mode != MODE_FULL) fail("one failure left full width");
+    settle(400000);
+    if (bank_steps == 0) fail("no bank step ran");
+    $display("bank_write_path: %0d bank steps", bank_steps);
+    finish_case();
+  endtask
+
   task automatic case_idle_failure();
     reset_case("failure_with_no_epoch");
     cfg_bus.sweep_now = 1'b1;
@@ -1175,6 +1250,7 @@ module sx_online_tb;
     case_repair();
     case_half_low();
     case_idle_failure();
+    case_bank_write();
     case_legs();
     case_sweep_time();
     case_start_busy();
