@@ -661,8 +661,9 @@ Online test access
 
 A group test reaches the lanes of one group through the shift network and
 returns the node processors' results to the sweep engine, which compacts
-them in a MISR and compares it with a stored signature. It has two parts,
-both run in the grant of the group under test.
+them in a MISR and compares it with a stored signature. It has three parts,
+all run in the grant of the group under test: the column test, the bank
+step and the leg test.
 
 The column test loads the stored program of ``rtl/gen/sx_sweep_pkg.sv``
 (96 beats) into the stage registers of the group, with every source from
@@ -704,10 +705,92 @@ A grant that was not forced hands the array back after the column test and
 after the near legs when a loaded bank waits, so a code block waits for at
 most one part of a group test.
 
-The bank write path of a lane is not yet covered. A write and read-back of
-the group's responses through a reserved row of the bank needs a test write
-from the node-processor array and the reserved row in the store, and neither
-is built.
+Bank step
+~~~~~~~~~
+
+Right after the column test passes, in the same grant, the bank step writes
+a reserved row of one LLR store bank, the test row, and reads it back
+through the store's normal read path. It covers, for each lane of the
+group, the write data from the node-processor array to the store, both legs
+of the store's lane mux, the RAM, the written flag, the write-to-read
+forward and the read data select. The step is driven by ``sx_test_bank``
+and takes the tables ``SWEEP_BANK_VECTORS`` and ``SWEEP_BANK_SIGNATURE`` of
+``rtl/gen/sx_sweep_pkg.sv``, which ``scripts/gen_sweep.py`` generates with
+the rest of the group test.
+
+The test row is address 136 (``BANK_DEPTH``) of each bank, just above the
+odd columns that half width keeps at 68 to 135. The store's RAMs are 137
+rows deep. The RAM wrapper already maps 136 rows onto two rows of 128-row
+macros, so the test row needs no macro, and a code block keeps every
+address it had: 68 columns of BG1, and both halves of a split column at
+half width. The decoder, the loader and the readout never address the row.
+
+The step makes four writes, each a vector of the group's 16 lanes, and six
+reads:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Write
+     - Path
+     - Read back
+   * - ``SWEEP_BANK_VECTORS[0]`` and its complement
+     - load leg. The engine gives the vector to the store (``bank_load``),
+       whose column scatter puts it on the group's lanes in place of every
+       column.
+     - once, from the RAM in the next cycle
+   * - ``SWEEP_BANK_VECTORS[2]`` and its complement
+     - decode leg. The engine drives a pass beat at stage 0 with
+       ``beat_store`` set, and the array asserts ``wr_test`` of the bank
+       interface a cycle ahead of the lanes' results, as it does for a
+       posterior write.
+     - twice, in the write cycle through the forward and in the next cycle
+       from the RAM
+
+The store returns the group's lanes of each read three cycles after the
+read (``bank_read_valid``). The engine compacts the six read-backs in a
+MISR of the column test's format and compares it with
+``SWEEP_BANK_SIGNATURE``. A mismatch, or fewer than six read-backs within 16
+cycles of the last, charges the group under test, as a failing column test
+does. A stuck write data bit shows in one of the two complementary vectors
+of its leg.
+
+The banks take turns: each step selects the bank the previous one did not,
+whatever the banks hold, so consecutive group tests cover both banks.
+
+The engine holds the store's load port for the step (``bank_hold``), about
+20 cycles. Requests that can meet the step in the store are resolved as
+follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Request
+     - Outcome
+   * - bank claim
+     - refused for the whole step (``claim_ready`` low), so no claim clears
+       the written flags between a test write and its read
+   * - column into the selected bank
+     - refused for the whole step (``col_ready`` low)
+   * - column into the other bank
+     - taken as usual
+   * - column taken in the cycle before the hold, and the odd half of a
+       split column
+     - written in the first two cycles of the step, before the first test
+       write
+   * - load done
+     - taken as usual, because it writes nothing
+   * - decoder read or write, readout read
+     - cannot meet the step, because the step runs inside a grant, which
+       the sequencer gives only while it is idle and after the readout of
+       the last code block. ``sx_llr_store_chk`` asserts it.
+   * - load-leg and decode-leg test writes
+     - never in one cycle: the engine issues the load-leg writes at steps 2
+       and 4 and the decode beats at steps 4 and 6, and a beat reaches the
+       store four cycles later
+
+A loaded bank that waits does not interrupt the step. The grant is handed
+back after the step, before the leg test, as it was after the column test.
 
 Cost
 ~~~~

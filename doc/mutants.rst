@@ -186,8 +186,9 @@ passing. That run found the old text of rows 01 and 27 gone, because the
 output sender and the epoch manager were rewritten, so both rows left the
 table and a top-up draw added rows 32 and 33, which ``make mutants
 MUTANT_IDS="32 33"`` then killed (``test-out``, 44 s). The table now holds
-25 killed rows, 2 waived and 3 survivors. The first full run is described
-below.
+25 killed rows, 2 waived and 3 survivors. Row 14 was killed later by a
+store checker assertion (see below), so 26 rows are killed and 2 survive.
+The first full run is described below.
 
 The first full run of ``make mutants`` (``MUTANT_JOBS=4``, 900 s limit) took
 3,027 s in total while the machine ran other sessions' synthesis, layout and
@@ -263,11 +264,15 @@ was proved with eqy: the run on ``sx_front_calc_cover`` finished its
 partition step but not its proofs within 15 minutes, and the run on
 ``sx_shift_top`` did not finish reading and preparing the design.
 
-Rows 14, 19 and 30 change a reset value and survive:
+Rows 14, 19 and 30 change a reset value. Row 14 is now killed, and rows 19
+and 30 survive:
 
 - Row 14 resets ``sweep.bank_waiting`` in ``sx_llr_store`` to 1, so the store
-  reports a waiting bank for one cycle after reset. A test that checks the
-  test engine's inputs in the first cycle after reset would kill it.
+  reports a waiting bank for one cycle after reset. Both banks are free after
+  reset, so the store's checker asserts that no bank waits in the first
+  cycle after reset (``a_bank_waiting_after_reset``). ``make mutants
+  MUTANT_IDS="14 19"`` killed row 14 on that assertion in ``test-store``
+  (120 s) and row 19 survived (403 s).
 - Row 19 resets ``read_bank_q`` in ``sx_llr_store`` to 1, which changes only
   the read data shown before the first read after reset, a value that no
   reader samples.

@@ -39,7 +39,16 @@ stays until the end of the run.
      - 0 or 9
      - 0 to 9
    * - ``bank_write``
-     - the lane's bits of the LLR store write data
+     - the lane's bits of the LLR store write data from the array
+     - 0 or 9
+     - 0 to 9
+   * - ``bank_load``
+     - the lane's bits of the LLR store write data from the column scatter
+       (load leg of the lane mux)
+     - 0 or 9
+     - 0 to 9
+   * - ``bank_ram1``
+     - the lane's bits of the RAM write data of bank 1 only
      - 0 or 9
      - 0 to 9
    * - ``high_tap``, ``low_tap``
@@ -251,6 +260,13 @@ is arbitrated by the next window: when that also fails, the source group is
 charged, otherwise the receiving group. Every charged group must carry a
 forced fault and be marked failed. Without the define the monitor keeps the
 rule above, and the report says so.
+
+A window opened while ``bank`` is set is a bank step. The monitor compacts
+the store's read-back of the test row (``bank_read_valid`` and
+``bank_read_data`` on the core's ``sweep`` interface) instead of the array's
+responses, and compares it with ``SWEEP_BANK_SIGNATURE`` after
+``SWEEP_BANK_READS`` read-backs. A failing bank step charges the group under
+test.
 
 The sweep time is taken from ``sweep_active`` on the core's ``cfg``
 interface, with the cycles in which ``decoder_busy`` is set counted inside

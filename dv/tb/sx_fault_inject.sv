@@ -18,6 +18,8 @@ module sx_fault_inject;
     NET_NP_RESULT,
     NET_SHIFT_OUT,
     NET_BANK_WRITE,
+    NET_BANK_LOAD,
+    NET_BANK_RAM1,
     NET_HIGH_TAP,
     NET_LOW_TAP
   } net_e;
@@ -102,6 +104,8 @@ module sx_fault_inject;
       "np_result": return NET_NP_RESULT;
       "shift_out": return NET_SHIFT_OUT;
       "bank_write": return NET_BANK_WRITE;
+      "bank_load": return NET_BANK_LOAD;
+      "bank_ram1": return NET_BANK_RAM1;
       "high_tap": return NET_HIGH_TAP;
       "low_tap": return NET_LOW_TAP;
       default: return NET_NONE;
@@ -124,7 +128,7 @@ module sx_fault_inject;
   // Check that a fault names a net the injector can force
   function automatic bit placeable(int index);
     case (fault_net[index])
-      NET_NP_RESULT, NET_SHIFT_OUT, NET_BANK_WRITE:
+      NET_NP_RESULT, NET_SHIFT_OUT, NET_BANK_WRITE, NET_BANK_LOAD, NET_BANK_RAM1:
       return (fault_lane[index] == 0 || fault_lane[index] == 9) && fault_bit[index] >= 0
           && fault_bit[index] < POST_W;
       NET_HIGH_TAP, NET_LOW_TAP:
@@ -247,11 +251,15 @@ module sx_fault_inject;
     end
   end
 
-  // Lane nets: node-processor result, shifter output and bank write data
+  // Lane nets: node-processor result, shifter output, the store's write data
+  // from the array and from the column scatter, and the RAM write data of
+  // bank 1 alone
   for (genvar g = 0; g < GROUPS; g++) begin : g_group
     for (genvar i = 0; i < 2; i++) begin : g_lane
       localparam int LANE = i == 0 ? 0 : 9;
       localparam int PHYSICAL = g * GROUP_LANES + LANE;
+      localparam int MACRO_GROUP = PHYSICAL / (2 * GROUP_LANES);
+      localparam int MACRO_LANE = PHYSICAL % (2 * GROUP_LANES);
       for (genvar b = 0; b < POST_W; b++) begin : g_bit
         always @(posedge clk) begin
           if (fire && fire_group == g && fire_lane == LANE && fire_bit == b) begin
@@ -269,6 +277,16 @@ module sx_fault_inject;
               NET_BANK_WRITE: begin
                 if (fire_value) force `SX_FAULT_CORE.bank.wr_data[PHYSICAL][b] = 1'b1;
                 else force `SX_FAULT_CORE.bank.wr_data[PHYSICAL][b] = 1'b0;
+              end
+              NET_BANK_LOAD: begin
+                if (fire_value) force `SX_FAULT_CORE.u_store.load_data[PHYSICAL][b] = 1'b1;
+                else force `SX_FAULT_CORE.u_store.load_data[PHYSICAL][b] = 1'b0;
+              end
+              NET_BANK_RAM1: begin
+                if (fire_value)
+                  force `SX_FAULT_CORE.u_store.g_bank[1].u_bank.g_group[MACRO_GROUP].group_wr_data[MACRO_LANE][b] = 1'b1;
+                else
+                  force `SX_FAULT_CORE.u_store.g_bank[1].u_bank.g_group[MACRO_GROUP].group_wr_data[MACRO_LANE][b] = 1'b0;
               end
               default: ;
             endcase

@@ -25,6 +25,7 @@ module sx_llr_store_flat
     input  logic                                          bank_wr_en,
     input  logic        [BANK_ADDR_W-1:0] bank_wr_addr,
     input  logic        [LANES-1:0][POST_W-1:0] bank_wr_data,
+    input  logic                                          bank_wr_test,
     input  logic                                          bank_finish_valid,
     output logic                                          bank_finish_ready,
     // Hard-decision readout
@@ -37,7 +38,14 @@ module sx_llr_store_flat
     input  logic                                          repair_half_high,
     input  logic        [LOGICAL_GROUPS-1:0][GROUP_W-1:0] repair_logical_to_physical,
     // Test engine
-    output logic                                          sweep_bank_waiting
+    output logic                                          sweep_bank_waiting,
+    input  logic                                          sweep_bank_hold,
+    input  logic                                          sweep_bank_select,
+    input  logic        [GROUP_W-1:0] sweep_bank_group,
+    input  logic                                          sweep_bank_load,
+    input  logic        [GROUP_LANES-1:0][POST_W-1:0] sweep_bank_load_data,
+    output logic                                          sweep_bank_read_valid,
+    output logic        [GROUP_LANES-1:0][POST_W-1:0] sweep_bank_read_data
 );
 
   sx_load_if load ();
@@ -67,6 +75,7 @@ module sx_llr_store_flat
   assign bank.wr_en        = bank_wr_en;
   assign bank.wr_addr      = bank_wr_addr;
   assign bank.wr_data      = bank_wr_data;
+  assign bank.wr_test      = bank_wr_test;
   assign bank.finish_valid = bank_finish_valid;
   assign bank_finish_ready = bank.finish_ready;
 
@@ -83,6 +92,13 @@ module sx_llr_store_flat
 
   // Test engine
   assign sweep_bank_waiting = sweep.bank_waiting;
+  assign sweep.bank_hold = sweep_bank_hold;
+  assign sweep.bank_select = sweep_bank_select;
+  assign sweep.bank_group = sweep_bank_group;
+  assign sweep.bank_load = sweep_bank_load;
+  assign sweep.bank_load_data = sweep_bank_load_data;
+  assign sweep_bank_read_valid = sweep.bank_read_valid;
+  assign sweep_bank_read_data = sweep.bank_read_data;
 
   sx_llr_store u_unit (
       .clk    (clk),

@@ -48,6 +48,7 @@ module sx_online_test_flat
     output logic        [SHIFT_W-1:0] lane_test_rotate,
     output logic        [GROUP_LANES-1:0][POST_W-1:0] lane_test_data,
     output logic        [1:0] lane_test_np_op,
+    output logic                                          lane_test_beat_store,
     input  logic                                          lane_test_resp_valid,
     input  logic        [GROUP_LANES-1:0][POST_W-1:0] lane_test_resp_data,
     input  logic        [GROUP_LANES-1:0] lane_test_resp_flags,
@@ -65,7 +66,14 @@ module sx_online_test_flat
     input  logic                                          sweep_test_grant,
     input  logic                                          sweep_bank_waiting,
     input  logic                                          sweep_sb_writes_idle,
-    output logic                                          sweep_test_request
+    output logic                                          sweep_test_request,
+    output logic                                          sweep_bank_hold,
+    output logic                                          sweep_bank_select,
+    output logic        [GROUP_W-1:0] sweep_bank_group,
+    output logic                                          sweep_bank_load,
+    output logic        [GROUP_LANES-1:0][POST_W-1:0] sweep_bank_load_data,
+    input  logic                                          sweep_bank_read_valid,
+    input  logic        [GROUP_LANES-1:0][POST_W-1:0] sweep_bank_read_data
 );
 
   sx_epoch_if epoch ();
@@ -127,6 +135,7 @@ module sx_online_test_flat
   assign lane_test_rotate     = lane_test.rotate;
   assign lane_test_data       = lane_test.data;
   assign lane_test_np_op      = lane_test.np_op;
+  assign lane_test_beat_store = lane_test.beat_store;
   assign lane_test.resp_valid = lane_test_resp_valid;
   assign lane_test.resp_data  = lane_test_resp_data;
   assign lane_test.resp_flags = lane_test_resp_flags;
@@ -143,6 +152,13 @@ module sx_online_test_flat
 
   // Sweep hand-over
   assign sweep.decoder_idle   = sweep_decoder_idle;
+  assign sweep_bank_hold       = sweep.bank_hold;
+  assign sweep_bank_select     = sweep.bank_select;
+  assign sweep_bank_group      = sweep.bank_group;
+  assign sweep_bank_load       = sweep.bank_load;
+  assign sweep_bank_load_data  = sweep.bank_load_data;
+  assign sweep.bank_read_valid = sweep_bank_read_valid;
+  assign sweep.bank_read_data  = sweep_bank_read_data;
   assign sweep.test_grant     = sweep_test_grant;
   assign sweep.bank_waiting   = sweep_bank_waiting;
   assign sweep.sb_writes_idle = sweep_sb_writes_idle;
