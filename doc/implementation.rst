@@ -770,10 +770,10 @@ follows:
    * - bank claim
      - refused for the whole step (``claim_ready`` low), so no claim clears
        the written flags between a test write and its read
-   * - column into the selected bank
-     - refused for the whole step (``col_ready`` low)
-   * - column into the other bank
-     - taken as usual
+   * - column into either bank
+     - refused for the whole step (``col_ready`` low). The load-leg writes
+       take the column scatter, which both banks share, so a column of the
+       other bank written in the same cycle would carry the test vector.
    * - column taken in the cycle before the hold, and the odd half of a
        split column
      - written in the first two cycles of the step, before the first test

@@ -17,7 +17,7 @@ interface sx_sweep_if
   logic test_request;
 
   // Bank step of a group test. While bank_hold is asserted the store takes
-  // no claim and no column for the selected bank. bank_load writes the
+  // no claim and no column. bank_load writes the
   // vector through the load leg into the test row in the next cycle, as the
   // other write enables lead their data. Every read of the test row returns
   // the lanes of bank_group three cycles after its read was given.

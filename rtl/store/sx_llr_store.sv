@@ -81,7 +81,6 @@ module sx_llr_store
   logic        [      LANES-1:0][     POST_W-1:0]             read_data;
 
   // Test row access of the bank step
-  logic                                                       hold_load;
   logic                                                       test_write_q;
   logic                                                       test_read_next;
   logic                                                       test_read;
@@ -92,13 +91,12 @@ module sx_llr_store
   assign loading = (state[0] == BANK_LOADING) || (state[1] == BANK_LOADING);
   assign decoding = (state[0] == BANK_DECODING) || (state[1] == BANK_DECODING);
 
-  // Hold claims, and the columns of the selected bank, for the bank step
-  assign hold_load = sweep.bank_hold && (load_bank == sweep.bank_select);
-
-  // Handshakes; banks are claimed and decoded in turn, so load order is kept
+  // Handshakes; banks are claimed and decoded in turn, so load order is kept.
+  // The bank step holds claims and columns of either bank, because its
+  // load-leg writes take the column scatter that both banks share.
   assign load.claim_ready = rst_n && !loading && (state[claim_bank] == BANK_FREE) &&
       !sweep.bank_hold;
-  assign load.col_ready = rst_n && loading && !hold_odd && !hold_load;
+  assign load.col_ready = rst_n && loading && !hold_odd && !sweep.bank_hold;
   assign load.done_ready = rst_n && loading && !hold_odd;
   assign bank.loaded_valid = rst_n && (!decoding || bank.finish_valid) &&
       (state[next_decode] == BANK_LOADED);

@@ -254,6 +254,9 @@ module sx_llr_store_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       bank_wr_test || bank_load |-> !(load_next && load_bank_next == bank_select));
 
+  a_test_load_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) bank_load |-> !load_next);
+
   a_test_legs_apart :
   assert property (@(posedge clk) disable iff (!rst_n) !(bank_wr_test && bank_load));
 

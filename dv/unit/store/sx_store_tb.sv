@@ -313,7 +313,8 @@ module sx_store_tb;
     sweep_if.bank_hold = 1'b0;
   endtask
 
-  // Hold the load around the test step while a bank loads, then finish it
+  // Hold the load around the test step while a bank loads, then finish it.
+  // The step refuses columns into either bank.
   task automatic case_test_row();
     int load_bank;
     $display("store: running test_row");
@@ -345,7 +346,7 @@ module sx_store_tb;
             load_if.col       = col_t'(k);
             load_if.col_data  = {ZC_MAX{8'h5a}};
             @(posedge clk);
-            if (load_if.col_ready && sweep_if.bank_hold && b == load_bank) hold_errors++;
+            if (load_if.col_ready && sweep_if.bank_hold) hold_errors++;
             @(negedge clk);
           end
           load_if.col_valid = 1'b0;
