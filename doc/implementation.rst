@@ -805,6 +805,17 @@ RTL only; the units have not been synthesized since.
 its legs, against about 105 without, and a sweep of an idle decoder at
 5,143 cycles against 2,851.
 
+The bank step adds to the store a 137th RAM row and written flag per bank,
+a fifth candidate in each lane's column scatter OR, a three-way read
+address select and a 25-to-1 select of the group's read data, and to the
+array four flip-flops. It adds 17 cycles to every group test. In ``make
+test-faults`` (``sweep_load/sweep_time``) a sweep of the idle decoder took
+5,569 cycles, and the longest sweep at load took 19,690 cycles at 71.5 %
+decoder load, against 19,231 before the bank step and the 250,000 cycles
+of the target. During the step the store takes no column, so intake into
+the store pauses for about 17 cycles per group test while a code block
+loads.
+
 Fault simulation
 ~~~~~~~~~~~~~~~~
 

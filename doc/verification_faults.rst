@@ -156,7 +156,13 @@ The cases are listed in ``dv/tb/fault_tests.txt`` and written by
      - the spare group
      - the spare is marked failed, full width
    * - ``zc384/spare_bank_write``
-     - the lane's bits of the LLR store write data
+     - the lane's bits of the LLR store write data from the array
+     - as for a lane fault
+   * - ``zc384/spare_bank_load``
+     - the lane's bits of the store's load-leg write data
+     - as for a lane fault
+   * - ``zc384/spare_bank_ram1``
+     - the lane's RAM write data of bank 1 only
      - as for a lane fault
    * - ``zc384_bg1/half_two_pass``
      - two groups of the low half, Zc 384 on both base graphs
@@ -377,11 +383,12 @@ figure is the column test's only.
    * - ``zc384/sweep_signature``
      - passed, 25 of 25 groups match
    * - ``sweep_load/sweep_time``
-     - passed, target met at 75.2 % load
+     - passed, target met: 19,690 cycles at 71.5 % load
    * - ``zc384/spare_np_result``, ``spare_shift_out``, ``spare_itself``
      - passed
-   * - ``zc384/spare_bank_write``
-     - failed: wrong bits committed
+   * - ``zc384/spare_bank_write``, ``spare_bank_load``, ``spare_bank_ram1``
+     - passed: the bank step of group 11 misses its signature in the first
+       sweep and group 11 is mapped onto the spare
    * - ``zc384_bg1/half_two_pass``, ``zc192/half_one_pass``,
        ``zc192/half_second_later``
      - passed: half width
@@ -396,7 +403,7 @@ figure is the column test's only.
    * - ``zc384/shift_stage0``
      - passed: only group 9 failed
    * - ``zc384/shift_stage1``, ``zc192/shift_stage2``
-     - failed: wrong bits committed
+     - passed
    * - ``proto_queue/abort_cancels_queued``, ``zc384/fault_after_group_test``
      - passed
    * - ``proto_race/abort_ack_race``
@@ -413,27 +420,25 @@ figure is the column test's only.
      - passed: the held commit message of epoch 0 left before the abort of
        epochs 1 to 3
    * - ``proto_epochs/qualify_after_drain``
-     - failed: the DMA checker ``a_b_owner`` fires after the held write
-       responses return
+     - passed
    * - ``proto_epochs/qualify_after_drain_short``
      - passed: the sweep started during the hold did not commit, the next one
        did
    * - ``proto_write_error/write_error_new_data``
      - passed
 
-The run gave 30 passing and 4 failing result lines (32 runs and two target
-lines). ``dv/known_issues.txt`` lists every run that fails, with its reason.
+``make test-faults FAULT_JOBS=2`` gave 36 passing result lines (34 runs and
+two target lines) and none failing. ``dv/known_issues.txt`` lists every run that fails, with its reason.
 
 Findings
 ~~~~~~~~
 
-- A stuck bit on one lane's LLR store write data is not found by any group
-  test, because the stored vectors enter at the shift network and leave at
-  the array. In ``zc384/spare_bank_write`` (group 11, lane 9, bit 8 stuck at
-  one from the start, seed 36) epoch 0 commits and job 0's payload beat 1
-  arrives as ``...3a1a87d1...`` where the reference model gives
-  ``...3a1e87d1...``. The bank path of a lane is therefore a place where a
-  defect reaches committed state.
+- Before the bank step was built, a stuck bit on one lane's LLR store write
+  data was found by no group test, because the stored vectors enter at the
+  shift network and leave at the array. In ``zc384/spare_bank_write``
+  (group 11, lane 9, bit 8 stuck at one from the start, seed 36) epoch 0
+  committed wrong decoded bits. With the bank step, the first sweep charges
+  group 11 and epoch 0 aborts.
 - Write responses held for 400 cycles or more and then returned one a cycle
   make the soft-buffer DMA's own checker fire (``a_b_owner``, a B response
   while no job has writes in flight), in ``proto_epochs/qualify_after_drain``
@@ -442,14 +447,15 @@ Findings
   outstanding write of ID 0, so the DMA's job tracking, its checker or the
   way the hold returns the responses is wrong. Responses delayed by the
   memory model's own latency (2,000 cycles, spaced as the writes were) pass,
-  and the cause has not been found from the ports.
+  and the cause has not been found from the ports. The case passed in the
+  run above, and the earlier failure has not been looked at again.
 - A stuck level output of a shifter slice in stage 1 or 2 (``shift_stage1``,
   level 4, seed 49, and ``shift_stage2``, level 7, seed 50) passes every group
   test and epoch 0 commits wrong decoded bits. The level outputs at those
   levels feed lanes of other groups, and the group test feeds zero on every
   leg from outside the group under test, so neither group's test sees the
   fault. A stage-0 fault (``shift_stage0``, level 1) is found and charged to
-  its own group.
+  its own group. Both cases passed in the run above, with the leg test.
 - A forced shifter bit fires the shift network's own bijection assertion
   until the group is mapped out. The injector holds every assertion off for
   that time (Verilator's ``$assertoff`` takes no scope), so the port checker
