@@ -213,7 +213,7 @@ module sx_fault_sweep_mon (
       return;
     end
     charged[group] = 1;
-    $display("[%0d] sweep_mon: leg sub-tests charge group %0d (%0s)", cycle, group, reason);
+    $display("[%0d] sweep_mon: sub-tests charge group %0d (%0s)", cycle, group, reason);
   endfunction
 
 `else
