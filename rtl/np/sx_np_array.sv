@@ -34,6 +34,8 @@ module sx_np_array
 
   // Group test beats, aligned with the shifted vectors
   logic      [      TEST_DELAY-1:0]               valid_delay_q;
+  logic      [      TEST_DELAY-1:0]               store_delay_q;
+  logic                                           store_write_q;
   logic      [      TEST_DELAY-1:0][         1:0] op_delay_q;
   logic      [      TEST_DELAY-1:0][ GROUP_W-1:0] group_delay_q;
   logic      [      TEST_DELAY-1:0][OFFSET_W-1:0] offset_delay_q;
@@ -170,8 +172,10 @@ module sx_np_array
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       valid_delay_q <= '0;
+      store_delay_q <= '0;
     end else begin
       valid_delay_q <= {valid_delay_q[TEST_DELAY-2:0], test.active && test.valid};
+      store_delay_q <= {store_delay_q[TEST_DELAY-2:0], test.active && test.valid && test.beat_store};
     end
   end
 
@@ -473,6 +477,18 @@ module sx_np_array
       bank.wr_data[p] = lane_result[p];
     end
   end
+
+  // Write a bank step beat's results into the store's test row, the enable a
+  // cycle ahead of the results as for the posteriors
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      store_write_q <= 1'b0;
+    end else begin
+      store_write_q <= store_delay_q[TEST_DELAY-1];
+    end
+  end
+
+  assign bank.wr_test = store_write_q;
 
   // Return the group under test's results
   always_ff @(posedge clk) begin

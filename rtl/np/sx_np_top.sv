@@ -38,6 +38,7 @@ module sx_np_top
     output logic                                          wr_en,
     output logic        [   BANK_ADDR_W-1:0]              wr_addr,
     output logic        [         LANES-1:0][ POST_W-1:0] wr_data,
+    output logic                                          wr_test,
     input  array_mode_e                                   repair_mode,
     input  group_mask_t                                   repair_group_enable,
     input  logic                                          repair_half_high,
@@ -49,6 +50,7 @@ module sx_np_top
     input  logic        [       SHIFT_W-1:0]              test_rotate,
     input  logic        [   GROUP_LANES-1:0][ POST_W-1:0] test_data,
     input  logic        [               1:0]              test_np_op,
+    input  logic                                          test_beat_store,
     output logic                                          resp_valid,
     output logic        [   GROUP_LANES-1:0][ POST_W-1:0] resp_data,
     output logic        [   GROUP_LANES-1:0]              resp_flags
@@ -94,6 +96,7 @@ module sx_np_top
   assign wr_en                         = bank_if.wr_en;
   assign wr_addr                       = bank_if.wr_addr;
   assign wr_data                       = bank_if.wr_data;
+  assign wr_test                       = bank_if.wr_test;
   assign repair_if.mode                = repair_mode;
   assign repair_if.group_enable        = repair_group_enable;
   assign repair_if.half_high           = repair_half_high;
@@ -105,6 +108,7 @@ module sx_np_top
   assign test_if.rotate                = test_rotate;
   assign test_if.data                  = test_data;
   assign test_if.np_op                 = test_np_op;
+  assign test_if.beat_store            = test_beat_store;
   assign resp_valid                    = test_if.resp_valid;
   assign resp_data                     = test_if.resp_data;
   assign resp_flags                    = test_if.resp_flags;
