@@ -24,6 +24,11 @@ module sx_front_ring_regs
     output logic [          10:0] cpl_tail,
     input  logic [          10:0] cpl_head,
     input  logic                  cpl_written,
+    // Result, commit and abort entries that landed without error
+    input  logic [           2:0] entry_landed,
+    // LLR packets passed to the core, with their read errors
+    input  logic                  packet_done,
+    input  logic                  packet_error,
     // Job push into the core queue
     input  logic                  push_valid,
     input  logic [           3:0][31:0] push_words,
@@ -32,8 +37,12 @@ module sx_front_ring_regs
 
   localparam int INDEX_W = 11;
   localparam int LOG2_MAX = 10;
-  localparam int LOCAL_IRQ_LOW = 6;
-  localparam int LOCAL_IRQ_BITS = 2;
+  localparam int IRQ_BITS = 8;
+  localparam logic [IRQ_BITS-1:0] LOCAL_IRQ_MASK = 8'hC7;
+  localparam int STATUS_STATE_LOW = 0;
+  localparam int STATUS_SHORT_BIT = 16;
+  localparam int STATUS_LLR_READ_BIT = 21;
+  localparam int SEQUENCE_W = HANDLE_W + 1;
   localparam int RETRY_W = $clog2(RETRY_CYCLES + 1);
   localparam int PUSH_STEPS = 5;
 
@@ -97,11 +106,20 @@ module sx_front_ring_regs
   logic        [RETRY_W-1:0]        retry_wait;
   logic        [APB_ADDR_W-1:0]     push_addr;
   logic        [APB_DATA_W-1:0]     push_data;
-  logic        [LOCAL_IRQ_BITS-1:0] local_status;
-  logic        [LOCAL_IRQ_BITS-1:0] local_enable;
-  logic        [LOCAL_IRQ_BITS-1:0] local_set;
-  logic        [LOCAL_IRQ_BITS-1:0] local_clear;
+  logic        [IRQ_BITS-1:0]       local_status;
+  logic        [IRQ_BITS-1:0]       local_enable;
+  logic        [IRQ_BITS-1:0]       local_set;
+  logic        [IRQ_BITS-1:0]       local_clear;
   logic                             local_irq;
+  logic        [APB_DATA_W-1:0]     core_wdata;
+  logic        [SEQUENCE_W-1:0]     push_sequence;
+  logic        [SEQUENCE_W-1:0]     packet_sequence;
+  logic        [JOBS-1:0]           llr_error;
+  logic        [JOBS-1:0]           llr_owner;
+  logic                             status_word0;
+  handle_t                          status_handle;
+  job_state_e                       status_state;
+  logic                             status_decoded;
   logic        [INDEX_W-1:0]        index_mask_ring;
   logic        [INDEX_W-1:0]        index_mask_cpl;
   logic        [3:0]                size_write;
@@ -231,7 +249,7 @@ module sx_front_ring_regs
     if (host_go) begin
       bus_addr  <= host_addr;
       bus_write <= host_write;
-      bus_wdata <= host_wdata;
+      bus_wdata <= core_wdata_of(host_addr, host_wdata);
     end else if (push_go) begin
       bus_addr  <= push_addr;
       bus_write <= 1'b1;
@@ -245,7 +263,7 @@ module sx_front_ring_regs
       core.penable = host.penable && (host_state == HOST_PASS);
       core.paddr   = host.paddr;
       core.pwrite  = host.pwrite;
-      core.pwdata  = host.pwdata;
+      core.pwdata  = core_wdata;
     end else begin
       core.psel    = (bus_state == BUS_SETUP) || (bus_state == BUS_ACCESS);
       core.penable = (bus_state == BUS_ACCESS);
@@ -257,12 +275,38 @@ module sx_front_ring_regs
   assign core.pstrb   = 4'hF;
   assign core.pprot   = 3'b000;
 
-  // Merge the interrupt bits held here into the core's registers
+  // Keep the core's enables of the interrupt bits held here at zero, so that
+  // the core's own RESULT, COMMIT and ABORT never reach the interrupt line
+  function automatic logic [APB_DATA_W-1:0] core_wdata_of(logic [APB_ADDR_W-1:0] addr,
+                                                          logic [APB_DATA_W-1:0] data);
+    logic [APB_DATA_W-1:0] masked;
+    masked = data;
+    if (addr == ADDR_IRQ_ENABLE) masked[IRQ_BITS-1:0] = data[IRQ_BITS-1:0] & ~LOCAL_IRQ_MASK;
+    return masked;
+  endfunction
+
+  assign core_wdata = core_wdata_of(host.paddr, host.pwdata);
+
+  // Find the state of a status-table entry read in word 0
+  assign status_word0   = (host_addr[APB_ADDR_W-1:10] == 2'b01) && (host_addr[4:2] == 3'd0);
+  assign status_handle  = host_addr[9:5];
+  assign status_state   = job_state_e'(core.prdata[STATUS_STATE_LOW+:3]);
+  assign status_decoded = (status_state == JOB_RUNNING) || (status_state == JOB_DONE)
+                        || (status_state == JOB_COMMITTED) || (status_state == JOB_ABORTED);
+
+  // Merge the interrupt bits and the LLR read errors held here into the
+  // core's registers
   always_comb begin
     merged_data = core.prdata;
-    if (!host_write && (host_addr == ADDR_IRQ_STATUS || host_addr == ADDR_IRQ_ENABLE)) begin
-      merged_data[LOCAL_IRQ_LOW+:LOCAL_IRQ_BITS] =
-          (host_addr == ADDR_IRQ_STATUS) ? local_status : local_enable;
+    if (!host_write && (host_addr == ADDR_IRQ_STATUS)) begin
+      merged_data[IRQ_BITS-1:0] = (core.prdata[IRQ_BITS-1:0] & ~LOCAL_IRQ_MASK) | local_status;
+    end
+    if (!host_write && (host_addr == ADDR_IRQ_ENABLE)) begin
+      merged_data[IRQ_BITS-1:0] = (core.prdata[IRQ_BITS-1:0] & ~LOCAL_IRQ_MASK) | local_enable;
+    end
+    if (!host_write && status_word0 && status_decoded && llr_error[status_handle]) begin
+      merged_data[STATUS_SHORT_BIT]    = 1'b1;
+      merged_data[STATUS_LLR_READ_BIT] = 1'b1;
     end
   end
 
@@ -382,10 +426,20 @@ module sx_front_ring_regs
     end
   end
 
-  // Interrupt bits 6 and 7 live here; a set in the cycle of a clear wins
-  assign local_set = {cpl_written, desc_error};
+  // Interrupt bits 0 to 2, 6 and 7 live here; a set in the cycle of a clear
+  // wins. RESULT, COMMIT and ABORT follow the completion entries, not the
+  // core's output.
+  always_comb begin
+    local_set    = '0;
+    local_set[0] = entry_landed[0];
+    local_set[1] = entry_landed[1];
+    local_set[2] = entry_landed[2];
+    local_set[6] = desc_error;
+    local_set[7] = cpl_written;
+  end
+
   assign local_clear = (host_core_done && host_write && (host_addr == ADDR_IRQ_STATUS)
-                        && !core.pslverr) ? host_wdata[LOCAL_IRQ_LOW+:LOCAL_IRQ_BITS] : '0;
+                        && !core.pslverr) ? (host_wdata[IRQ_BITS-1:0] & LOCAL_IRQ_MASK) : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -395,9 +449,35 @@ module sx_front_ring_regs
     end else begin
       local_status <= (local_status & ~local_clear) | local_set;
       if (host_core_done && host_write && (host_addr == ADDR_IRQ_ENABLE) && !core.pslverr) begin
-        local_enable <= host_wdata[LOCAL_IRQ_LOW+:LOCAL_IRQ_BITS];
+        local_enable <= host_wdata[IRQ_BITS-1:0] & LOCAL_IRQ_MASK;
       end
       local_irq <= |(local_status & local_enable);
+    end
+  end
+
+  // LLR read errors by handle. Handles are taken in push order and packets
+  // reach the core in the same order, so two sequence counters name the
+  // handle of each. The extra sequence bit marks the job that owns a handle:
+  // a cancelled job's packet can still be passing after its handle is pushed
+  // again, and its error must not reach the new job.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      push_sequence   <= '0;
+      packet_sequence <= '0;
+      llr_error       <= '0;
+      llr_owner       <= '0;
+    end else begin
+      if (packet_done) begin
+        packet_sequence <= packet_sequence + 1'b1;
+        if (llr_owner[packet_sequence[HANDLE_W-1:0]] == packet_sequence[HANDLE_W]) begin
+          llr_error[packet_sequence[HANDLE_W-1:0]] <= packet_error;
+        end
+      end
+      if (push_done) begin
+        push_sequence <= push_sequence + 1'b1;
+        llr_error[push_sequence[HANDLE_W-1:0]] <= 1'b0;
+        llr_owner[push_sequence[HANDLE_W-1:0]] <= push_sequence[HANDLE_W];
+      end
     end
   end
 

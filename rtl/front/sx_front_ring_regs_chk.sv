@@ -15,6 +15,9 @@ module sx_front_ring_regs_chk (
     input logic [31:0] core_pwdata,
     input logic        push_valid,
     input logic        push_done,
+    input logic        packet_done,
+    input logic [ 5:0] push_sequence,
+    input logic [ 5:0] packet_sequence,
     input logic        irq
 );
 
@@ -46,6 +49,12 @@ module sx_front_ring_regs_chk (
   a_push_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) push_done |=> !push_done);
 
+  // A packet passes only for a pushed job, so the packet count never
+  // overtakes the push count (both wrap at 64)
+  a_packet_pushed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      packet_done |-> (push_sequence != packet_sequence));
+
   // Nothing completes in the cycle after reset; a passed setup phase may start
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |=> !host_pready && !core_penable && !irq
@@ -68,5 +77,8 @@ bind sx_front_ring_regs sx_front_ring_regs_chk u_sx_front_ring_regs_chk (
     .core_pwdata (core.pwdata),
     .push_valid  (push_valid),
     .push_done   (push_done),
+    .packet_done (packet_done),
+    .push_sequence(push_sequence),
+    .packet_sequence(packet_sequence),
     .irq         (irq)
 );

@@ -28,6 +28,8 @@ module sx_out_dma
     input  logic [          10:0] cpl_tail,
     output logic [          10:0] cpl_head,
     output logic                  cpl_written,
+    // Result, commit and abort entries that landed without error
+    output logic [           2:0] entry_landed,
     // Result and completion writes
            sx_axi_if.manager      host
 );
@@ -43,6 +45,8 @@ module sx_out_dma
   localparam int STORED_W = $clog2(BUFFER_BEATS + 1);
   localparam int OUT_DEPTH = 3;
   localparam logic [3:0] KIND_RESULT = 4'd1;
+  localparam logic [3:0] KIND_COMMIT = 4'd2;
+  localparam logic [3:0] KIND_ABORT = 4'd3;
   localparam int TRUNCATED_BIT = 17;
   localparam int WRITE_ERROR_BIT = 18;
   localparam int SHORT_BIT = 8;
@@ -78,7 +82,8 @@ module sx_out_dma
   } order_t;
 
   typedef struct packed {
-    logic              completion;
+    logic                  completion;
+    logic [3:0]            kind;
     logic [CPL_SLOT_W-1:0] slot;
   } tag_t;
 
@@ -112,7 +117,11 @@ module sx_out_dma
   logic                  flag_pop;
   logic                  flag_room;
   logic [OWED_W-1:0]     flags_count;
-  logic [OWED_W-1:0]     owed;
+  logic                  owed;
+  logic                  owed_push;
+  logic [CPL_SLOT_W-1:0] owed_slot;
+  logic                  owed_room;
+  logic [CPL_SLOT_W:0]   owed_count;
   logic                  trailer;
   logic                  trailer_decoded;
   logic                  trailer_held;
@@ -138,6 +147,7 @@ module sx_out_dma
   logic [HALF_W-1:0]     slot_beat   [CPL_SLOTS];
   logic [CPL_SLOTS-1:0]      slot_closed;
   logic [CPL_SLOTS-1:0]      slot_error;
+  logic [CPL_SLOTS-1:0]      slot_waits;
   logic [PENDING_W-1:0]  slot_pending[CPL_SLOTS];
   logic [CPL_SLOT_W-1:0]     cpl_ptr;
   logic [INDEX_W-1:0]    cpl_issue;
@@ -236,21 +246,32 @@ module sx_out_dma
 
   // A decoded job's trailer takes its own flag, which is always known by then
   // because decoding needs the whole packet. A trailer of any other outcome
-  // can come before its packet ends, so its flag is owed and dropped later.
+  // can come before its packet ends. Its flag is then owed, and its entry
+  // waits for it, so that no entry is written while its job's LLRs are still
+  // being read.
   assign trailer         = in_packet && is_result && res_in.tlast;
   assign trailer_decoded = trailer && (res_in.tdata[1:0] == OUTCOME_DECODED);
-  assign trailer_held    = trailer_decoded && ((owed != '0) || !flag_valid);
-  assign use_flag        = accept && trailer && (owed == '0) && flag_valid;
-  assign drop_flag       = (owed != '0) && flag_valid;
+  assign trailer_held    = trailer_decoded && (owed || !flag_valid);
+  assign use_flag        = accept && trailer && !owed && flag_valid;
+  assign drop_flag       = owed && flag_valid;
   assign flag_pop        = use_flag || drop_flag;
+  assign owed_push       = accept && trailer && !use_flag;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      owed <= '0;
-    end else begin
-      owed <= owed + OWED_W'(accept && trailer && !use_flag) - OWED_W'(drop_flag);
-    end
-  end
+  // Slots whose entries wait for an owed flag, oldest first
+  sx_fifo #(
+      .WIDTH(CPL_SLOT_W),
+      .DEPTH(CPL_SLOTS)
+  ) u_owed (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (owed_push),
+      .in_ready (owed_room),
+      .in_data  (packet_slot),
+      .out_valid(owed),
+      .out_ready(drop_flag),
+      .out_data (owed_slot),
+      .count    (owed_count)
+  );
 
   // Mark a decoded job whose LLR reads failed as short
   always_comb begin
@@ -441,6 +462,7 @@ module sx_out_dma
       slots_used  <= '0;
       slot_closed <= '0;
       slot_error  <= '0;
+      slot_waits  <= '0;
       for (int s = 0; s < CPL_SLOTS; s++) slot_pending[s] <= '0;
     end else begin
       if (accept && first) alloc_ptr <= alloc_ptr + 1'b1;
@@ -452,6 +474,11 @@ module sx_out_dma
           slot_error[s]  <= 1'b0;
         end
         if (close && (close_slot == CPL_SLOT_W'(s))) slot_closed[s] <= 1'b1;
+        if (owed_push && (packet_slot == CPL_SLOT_W'(s))) begin
+          slot_waits[s] <= 1'b1;
+        end else if (drop_flag && (owed_slot == CPL_SLOT_W'(s))) begin
+          slot_waits[s] <= 1'b0;
+        end
         if (response && !tag_head.completion && (tag_head.slot == CPL_SLOT_W'(s))
             && response_error) begin
           slot_error[s] <= 1'b1;
@@ -471,8 +498,8 @@ module sx_out_dma
   assign index_mask = INDEX_W'((2 << cpl_log2) - 1);
   assign entry_mask = INDEX_W'((1 << cpl_log2) - 1);
   assign ring_full  = (((cpl_issue - cpl_tail) & index_mask) == (entry_mask + 1'b1));
-  assign cpl_ready  = slot_closed[cpl_ptr] && (slot_pending[cpl_ptr] == '0) && !ring_full
-                    && cpl_fifo_ready;
+  assign cpl_ready  = slot_closed[cpl_ptr] && !slot_waits[cpl_ptr]
+                    && (slot_pending[cpl_ptr] == '0) && !ring_full && cpl_fifo_ready;
   assign cpl_addr   = cpl_base + (AXI_ADDR_W - 5)'(cpl_issue & entry_mask);
 
   always_comb begin
@@ -593,7 +620,8 @@ module sx_out_dma
       .rst_n    (rst_n),
       .in_valid (issue),
       .in_ready (tag_ready),
-      .in_data  ({pick_cpl, pick_cpl ? cpl_ptr : burst_head.slot}),
+      .in_data  ({pick_cpl, pick_cpl ? cpl_entry[ENTRY_KIND_LOW+:4] : 4'd0,
+                  pick_cpl ? cpl_ptr : burst_head.slot}),
       .out_valid(tag_valid),
       .out_ready(response),
       .out_data (tag_head),
@@ -604,13 +632,21 @@ module sx_out_dma
   assign response       = host.bvalid && host.bready;
   assign response_error = host.bresp[1];
 
-  // The ring head moves when an entry's own response returns
+  // The ring head moves when an entry's own response returns, and the entry
+  // is announced by kind only when that response is OKAY
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cpl_head    <= '0;
-      cpl_written <= 1'b0;
+      cpl_head     <= '0;
+      cpl_written  <= 1'b0;
+      entry_landed <= '0;
     end else begin
-      cpl_written <= response && tag_head.completion;
+      cpl_written  <= response && tag_head.completion;
+      entry_landed <= '0;
+      if (response && tag_head.completion && !response_error) begin
+        entry_landed[0] <= (tag_head.kind == KIND_RESULT);
+        entry_landed[1] <= (tag_head.kind == KIND_COMMIT);
+        entry_landed[2] <= (tag_head.kind == KIND_ABORT);
+      end
       if (response && tag_head.completion) cpl_head <= (cpl_head + 1'b1) & index_mask;
     end
   end
@@ -619,7 +655,8 @@ module sx_out_dma
   logic unused;
   assign unused = ^{host.bid, host.bresp[0], host.arready, host.rid, host.rdata, host.rresp,
                     host.rlast, host.rvalid, job_head.size[4:0], jobs_count, bursts_count,
-                    data_room, order_count, cpl_count, tags_count, flags_count, flag_room};
+                    data_room, order_count, cpl_count, tags_count, flags_count, flag_room,
+                    owed_room, owed_count};
 
   assign host.arid    = '0;
   assign host.araddr  = '0;

@@ -36,7 +36,11 @@ module sx_out_dma_chk (
     input logic         flag_pop,
     input logic         flag_valid,
     input logic         trailer_decoded,
-    input logic         accept
+    input logic         accept,
+    input logic         owed_push,
+    input logic         owed_room,
+    input logic [  2:0] entry_landed,
+    input logic         cpl_written
 );
 
   // Jobs arrive only with room, and every result finds its buffer
@@ -98,6 +102,15 @@ module sx_out_dma_chk (
   a_decoded_flag :
   assert property (@(posedge clk) disable iff (!rst_n) accept && trailer_decoded |-> flag_pop);
 
+  // Every owed flag holds a slot, so the owed queue cannot overflow
+  a_owed_room :
+  assert property (@(posedge clk) disable iff (!rst_n) owed_push |-> owed_room);
+
+  // An entry is announced by one kind at most, with its ring head move
+  a_entry_landed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0(entry_landed) && ((entry_landed == '0) || cpl_written));
+
 endmodule
 
 bind sx_out_dma sx_out_dma_chk u_sx_out_dma_chk (
@@ -136,5 +149,9 @@ bind sx_out_dma sx_out_dma_chk u_sx_out_dma_chk (
     .flag_pop      (flag_pop),
     .flag_valid    (flag_valid),
     .trailer_decoded(trailer_decoded),
-    .accept        (accept)
+    .accept        (accept),
+    .owed_push     (owed_push),
+    .owed_room     (owed_room),
+    .entry_landed  (entry_landed),
+    .cpl_written   (cpl_written)
 );

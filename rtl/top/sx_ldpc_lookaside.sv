@@ -147,6 +147,7 @@ module sx_ldpc_lookaside
   logic [          10:0] cpl_tail;
   logic [          10:0] cpl_head;
   logic                  cpl_written;
+  logic [           2:0] entry_landed;
   logic                  push_valid;
   logic [           3:0][31:0] push_words;
   logic                  push_done;
@@ -260,6 +261,9 @@ module sx_ldpc_lookaside
       .cpl_tail   (cpl_tail),
       .cpl_head   (cpl_head),
       .cpl_written(cpl_written),
+      .entry_landed(entry_landed),
+      .packet_done (packet_done),
+      .packet_error(packet_error),
       .push_valid (push_valid),
       .push_words (push_words),
       .push_done  (push_done)
@@ -318,6 +322,7 @@ module sx_ldpc_lookaside
       .cpl_tail   (cpl_tail),
       .cpl_head   (cpl_head),
       .cpl_written(cpl_written),
+      .entry_landed(entry_landed),
       .host       (host_res.manager)
   );
 

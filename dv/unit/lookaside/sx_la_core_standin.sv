@@ -20,6 +20,7 @@ module sx_la_core_standin (
   int refused;
   logic [6:0] irq_enable;
   logic [5:0] irq_status;
+  logic [2:0] status_state[32];
   int ready_percent;
   int unsigned seed;
 
@@ -33,6 +34,7 @@ module sx_la_core_standin (
     refused = 0;
     ready_percent = 100;
     seed = 5;
+    foreach (status_state[h]) status_state[h] = 3'd0;
   end
 
   function automatic int unsigned roll();
@@ -45,7 +47,7 @@ module sx_la_core_standin (
     if (!rst_n) begin
       apb.pready <= 1'b0;
       irq_enable <= '0;
-      irq_status <= 6'h01;
+      irq_status <= 6'h20;
     end else begin
       apb.pready <= apb.psel && !apb.penable;
       apb.pslverr <= 1'b0;
@@ -53,6 +55,9 @@ module sx_la_core_standin (
       if (apb.psel && !apb.penable) begin
         if (apb.paddr == ADDR_IRQ_STATUS) apb.prdata <= 32'(irq_status);
         if (apb.paddr == ADDR_IRQ_ENABLE) apb.prdata <= 32'(irq_enable);
+        if (apb.paddr[11:10] == 2'b01) begin
+          apb.prdata <= (apb.paddr[4:2] == 3'd0) ? 32'(status_state[apb.paddr[9:5]]) : '0;
+        end
         if (apb.pwrite) begin
           if (apb.paddr >= ADDR_JOB_DESC0 && apb.paddr < ADDR_JOB_PUSH) begin
             desc[apb.paddr[3:2]] <= apb.pwdata;

@@ -43,6 +43,7 @@ module sx_la_host_mem (
   longint unsigned now;
   int latency;
   int stall;
+  bit hold_responses;
   int errors;
   int reads_open;
   int reads_open_max;
@@ -51,6 +52,7 @@ module sx_la_host_mem (
   initial begin
     latency = 200;
     stall = 0;
+    hold_responses = 0;
     errors = 0;
     now = 0;
     seed = 11;
@@ -158,7 +160,8 @@ module sx_la_host_mem (
 
       // Responses in order
       if (axi.bvalid && axi.bready) void'(responses.pop_front());
-      if (responses.size() > 0 && responses[0].due <= now && !(axi.bvalid && !axi.bready)) begin
+      if (responses.size() > 0 && responses[0].due <= now && !hold_responses
+          && !(axi.bvalid && !axi.bready)) begin
         axi.bvalid <= 1;
         axi.bresp  <= responses[0].resp;
         axi.bid    <= '0;

@@ -19,6 +19,7 @@ module sx_lookaside_tb;
   localparam logic [11:0] ADDR_CPL_SIZE = 12'h07C;
   localparam logic [11:0] ADDR_CPL_HEAD = 12'h080;
   localparam logic [11:0] ADDR_CPL_TAIL = 12'h084;
+  localparam logic [11:0] ADDR_JOB_STATUS = 12'h400;
 
   localparam logic [39:0] RING_BASE = 40'h12_0000_0F00;
   localparam int RING_LOG2 = 3;
@@ -71,6 +72,7 @@ module sx_lookaside_tb;
   logic [10:0] cpl_tail;
   logic [10:0] cpl_head;
   logic cpl_written;
+  logic [2:0] entry_landed;
   logic push_valid;
   logic [3:0][31:0] push_words;
   logic push_done;
@@ -99,6 +101,9 @@ module sx_lookaside_tb;
       .cpl_tail   (cpl_tail),
       .cpl_head   (cpl_head),
       .cpl_written(cpl_written),
+      .entry_landed(entry_landed),
+      .packet_done (packet_done),
+      .packet_error(packet_error),
       .push_valid (push_valid),
       .push_words (push_words),
       .push_done  (push_done)
@@ -154,6 +159,7 @@ module sx_lookaside_tb;
       .cpl_tail   (cpl_tail),
       .cpl_head   (cpl_head),
       .cpl_written(cpl_written),
+      .entry_landed(entry_landed),
       .host       (host_res.manager)
   );
 
@@ -594,7 +600,14 @@ module sx_lookaside_tb;
     reg_read(ADDR_IRQ_ENABLE, data);
     if (data != 32'hC0) fail($sformatf("IRQ_ENABLE reads %h", data));
     reg_read(ADDR_IRQ_STATUS, data);
-    if (data != 32'h01) fail($sformatf("IRQ_STATUS reads %h", data));
+    if (data != 32'h20) fail($sformatf("IRQ_STATUS reads %h", data));
+    reg_write(ADDR_IRQ_ENABLE, 32'hE7);
+    reg_read(ADDR_IRQ_ENABLE, data);
+    if (data != 32'hE7) fail($sformatf("IRQ_ENABLE reads %h after writing E7", data));
+    if (u_core.irq_enable != 7'h20)
+      fail($sformatf("core IRQ_ENABLE holds %h, expected 20", u_core.irq_enable));
+    if (!irq) fail("interrupt low with the core's REJECT enabled");
+    reg_write(ADDR_IRQ_ENABLE, 32'hC0);
     reg_write(ADDR_RING_SIZE, 32'd14);
     reg_read(ADDR_RING_SIZE, data);
     if (data != 32'd10) fail($sformatf("RING_SIZE clamps to %0d", data));
@@ -629,10 +642,11 @@ module sx_lookaside_tb;
     if (u_core.refused == 0) fail("no push met a full queue");
     reg_read(ADDR_IRQ_STATUS, data);
     if (data[7] != 1'b1) fail("COMPLETION not raised");
+    if (data[1:0] != 2'b11) fail($sformatf("RESULT and COMMIT not raised: IRQ_STATUS %h", data));
     if (!irq) fail("interrupt low with COMPLETION enabled");
-    reg_write(ADDR_IRQ_STATUS, 32'h80);
+    reg_write(ADDR_IRQ_STATUS, 32'h87);
     reg_read(ADDR_IRQ_STATUS, data);
-    if (data[7] != 1'b0) fail("COMPLETION not cleared");
+    if ((data & 32'h87) != '0) fail($sformatf("IRQ_STATUS %h not cleared", data));
     $display("[%0d] %0d pushes refused, %0d reads outstanding at most", cycle, u_core.refused,
              u_mem.reads_open_max);
     close_case("ring_and_results");
@@ -686,6 +700,9 @@ module sx_lookaside_tb;
     jobs[base + 2].outcome = 0;
     jobs[base + 2].fault_llr = 3;
     u_mem.read_fault[(jobs[base + 2].llr >> 6) + 3] = 1;
+    u_core.status_state[base] = 3'd7;
+    u_core.status_state[base + 1] = 3'd3;
+    u_core.status_state[base + 2] = 3'd3;
     fork
       produce(base, 3);
       check_llr(base, 3);
@@ -693,6 +710,21 @@ module sx_lookaside_tb;
     join
     wait_completions();
     check_buffers(base, 3);
+
+    // JOB_STATUS shows the LLR read error of a decoded job only
+    for (int k = base; k < base + 3; k++) begin
+      logic [31:0] want;
+      want = 32'(u_core.status_state[k]);
+      if (jobs[k].fault_llr >= 0 && u_core.status_state[k] != 3'd7) want |= 32'h0021_0000;
+      reg_read(ADDR_JOB_STATUS + 12'(32 * k), data);
+      if (data != want) fail($sformatf("JOB_STATUS word 0 of handle %0d reads %h, expected %h",
+                                       k, data, want));
+      reg_read(ADDR_JOB_STATUS + 12'(32 * k + 4), data);
+      if (data != '0) fail($sformatf("JOB_STATUS word 1 of handle %0d reads %h", k, data));
+    end
+    u_core.status_state[base + 2] = 3'd1;
+    reg_read(ADDR_JOB_STATUS + 12'(32 * (base + 2)), data);
+    if (data != 32'h1) fail($sformatf("JOB_STATUS of a queued handle reads %h", data));
     close_case("host_errors");
 
     // A descriptor read error stops the ring
@@ -772,6 +804,40 @@ module sx_lookaside_tb;
     wait_completions();
     check_buffers(base, 2);
     close_case("reset_mid_traffic");
+
+    // RESULT and COMMIT rise only once their entries' writes have answered
+    $display("[%0d] irq_after_entry", cycle);
+    base = 29;
+    jobs.push_back(make_job(base, 500, 32 * 8, 3));
+    reg_write(ADDR_IRQ_STATUS, 32'hFF);
+    u_mem.hold_responses = 1;
+    put_entry(2, jobs[base]);
+    reg_write(ADDR_RING_HEAD, 32'd3);
+    fork
+      check_llr(base, 1);
+      produce_results(base, 1);
+    join
+    repeat (600) @(posedge clk);
+    reg_read(ADDR_IRQ_STATUS, data);
+    if ((data & 32'h87) != '0) fail($sformatf("IRQ_STATUS %h before any write response", data));
+    reg_read(ADDR_CPL_HEAD, data);
+    if (data != 32'd2) fail($sformatf("CPL_HEAD %0d before any write response", data));
+    u_mem.hold_responses = 0;
+    begin
+      int timer;
+      timer = 0;
+      data = '0;
+      while (data[1:0] != 2'b11 && timer < 100) begin
+        reg_read(ADDR_IRQ_STATUS, data);
+        timer++;
+      end
+      if (data[1:0] != 2'b11) fail($sformatf("IRQ_STATUS %h after the responses", data));
+      reg_read(ADDR_CPL_HEAD, data);
+      if (data != 32'd4) fail($sformatf("CPL_HEAD %0d after RESULT and COMMIT", data));
+    end
+    wait_completions();
+    check_buffers(base, 1);
+    close_case("irq_after_entry");
 
     if (u_mem.errors != 0) begin
       $display("FAIL host_protocol (%0d errors)", u_mem.errors);
