@@ -237,9 +237,11 @@ pushed again.
      - [15:8]
      - EPOCH the job ran in (valid from RUNNING)
    * - 0
-     - [20:16]
+     - [21:16]
      - ERRORS: [16] LLR packet short, [17] LLR packet long, [18] soft-buffer
-       read error, [19] soft-buffer write error, [20] array failed
+       read error, [19] soft-buffer write error, [20] array failed, [21] LLR
+       read error (lookaside variant only, zero in the inline variant; see
+       "Host errors")
    * - 0
      - [31:24]
      - C, the number of code blocks (valid from RUNNING)
@@ -585,7 +587,7 @@ single-beat packets between result packets. Words below are 32-bit words of a
    * - trailer
      - 0
      - [12:8]
-     - errors, as in the status table
+     - errors, as bits [20:16] of status word 0
    * - trailer
      - 0
      - [16]
@@ -885,9 +887,73 @@ CPL_HEAD plus the entries in flight, less CPL_TAIL, equals the ring size.
 At most eight packets can wait for their entries. The block then holds the
 core's output until an entry is written.
 
-IRQ_STATUS.RESULT, COMMIT and ABORT are set when the packet leaves the core,
-which is before its entry is written. Use COMPLETION to learn that entries
-are ready.
+The entry of a result is also written only after every LLR read of its job
+has returned and the job's whole packet has been passed to the core. A
+decoded job meets this long before its result, but the result of a rejected
+or cancelled job can leave the core while its packet is still being read,
+and its entry then waits. Once a result's entry is in the ring, the block
+neither reads that job's LLR buffer nor writes its result buffer again.
+
+In this variant IRQ_STATUS.RESULT, COMMIT and ABORT follow the completion
+ring, not the core's output. Each is set when the write response of an entry
+of its kind (result, commit or abort) returns OKAY. The responses of the
+packet's own writes have returned before that, so when one of these bits
+rises the entry and the result buffer it describes are in host memory. The
+events of one response happen in this order:
+
+#. CPL_HEAD advances past the entry, in the cycle after the response.
+#. One cycle later, COMPLETION is set, and RESULT, COMMIT or ABORT is set
+   when the response was OKAY.
+#. One cycle after that, ``irq`` rises if an enabled bit is set.
+
+A bit that you read as set therefore has its entry counted in CPL_HEAD. The
+core's own RESULT, COMMIT and ABORT events are not visible in this variant.
+REJECT, SB_ERROR and ARRAY_FAILED are set by the core as in the inline
+variant, so they can rise before the matching entry is written.
+
+Host memory use
+~~~~~~~~~~~~~~~
+
+The block uses each region of host memory only in a known window, and you
+can reuse the region once the window has closed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Region
+     - Used by the block
+     - Free again when
+   * - descriptor entry
+     - read from the RING_HEAD write that covers it
+     - RING_TAIL has passed it
+   * - LLR packet
+     - read from the time RING_TAIL passes the job's descriptor
+     - the job's completion entry is in the ring (CPL_HEAD has passed it)
+   * - result buffer
+     - written from the time the job's result leaves the core
+     - the job's completion entry is in the ring
+   * - completion entry
+     - written at CPL_HEAD
+     - it is yours from when CPL_HEAD passes it until you move CPL_TAIL past it
+
+The block does not order its reads against its writes, and it does not
+compare addresses. Regions that are in use at the same time must therefore
+not overlap. Where they do, a read of bytes that a write in flight changes
+returns the bytes from before or after the write, and where two writes meet
+on the same bytes either can be left. That order is free. When a completion
+entry is lost to a write error, its window still closes as CPL_HEAD passes
+it.
+
+A RING_HEAD or CPL_TAIL write takes effect in the cycle after its access
+phase. A descriptor read or an entry write that was issued before it is not
+changed, so the new index only adds reads or frees ring space. A CPL_TAIL
+that is behind CPL_HEAD by more than the ring size, or ahead of it, is a
+software error, after which the block can overwrite entries that you have
+not read. A change of RING_BASE, RING_SIZE, CPL_BASE or CPL_SIZE while its
+ring is not empty is applied in the same way: reads and entry writes issued
+after it use the new value, the up to eight descriptors already read are
+queued from their old addresses, and entries already issued are written at
+their old addresses.
 
 Host errors
 ~~~~~~~~~~~
@@ -904,8 +970,16 @@ its beats have arrived, so a failing burst is never partly passed on. When the
 job's result has outcome 0 (decoded), the block sets the short-packet flag
 (word 0 bit 8) in the trailer that it writes to the result buffer and in the
 completion entry. A result of any other outcome is written as the core sent
-it. The status table (JOB_STATUS) does not show the flag, because it is set
-after the core.
+it.
+
+The status table shows the same error. Word 0 of a job's entry has both the
+LLR read error bit (21) and the short-packet bit (16) set when any LLR read
+of its packet had an error response and the job was decoded (STATE 2 to 5).
+The bits are set in the second cycle after the job's last LLR beat enters
+the core, which is before STATE leaves RUNNING, because decoding needs the
+whole packet. In STATE 0, 1, 6 and 7 both bits read as the core holds them,
+and bit 21 is then zero. The inline variant has no LLR reads, and bit 21
+always reads zero there.
 
 This differs from the inline rule for a short packet, where the packet ends
 early and every later LLR is zero. The lookaside rule was chosen because a
@@ -914,6 +988,10 @@ bursts, so zeroing only that burst loses the least, and the flag still tells
 you that the result rests on missing LLRs.
 
 An error response on a write of a result packet sets bit 18 of word 0 in
-that packet's completion entry. An error response on a completion write does
-not hold the ring: CPL_HEAD advances as usual, and bit 18 is set in the next
-result entry written after the response.
+that packet's completion entry. The entry itself is written as usual, and
+its OKAY response sets RESULT. An error response on a completion write does
+not hold the ring: CPL_HEAD advances as usual and COMPLETION is set, but
+RESULT, COMMIT or ABORT is not set for that entry, because its contents in
+host memory cannot be trusted. Bit 18 is set in the next result entry written
+after the response. The jobs of a lost result or commit entry still reach
+their final states in the status table.

@@ -38,7 +38,13 @@ module sx_front_ring_regs
   localparam int INDEX_W = 11;
   localparam int LOG2_MAX = 10;
   localparam int IRQ_BITS = 8;
-  localparam logic [IRQ_BITS-1:0] LOCAL_IRQ_MASK = 8'hC7;
+  localparam int IRQ_RESULT = 0;
+  localparam int IRQ_COMMIT = 1;
+  localparam int IRQ_ABORT = 2;
+  localparam int IRQ_DESC_ERROR = 6;
+  localparam int IRQ_COMPLETION = 7;
+  localparam logic [IRQ_BITS-1:0] LOCAL_IRQ_MASK = IRQ_BITS'((1 << IRQ_RESULT) | (1 << IRQ_COMMIT)
+      | (1 << IRQ_ABORT) | (1 << IRQ_DESC_ERROR) | (1 << IRQ_COMPLETION));
   localparam int STATUS_STATE_LOW = 0;
   localparam int STATUS_SHORT_BIT = 16;
   localparam int STATUS_LLR_READ_BIT = 21;
@@ -430,12 +436,12 @@ module sx_front_ring_regs
   // wins. RESULT, COMMIT and ABORT follow the completion entries, not the
   // core's output.
   always_comb begin
-    local_set    = '0;
-    local_set[0] = entry_landed[0];
-    local_set[1] = entry_landed[1];
-    local_set[2] = entry_landed[2];
-    local_set[6] = desc_error;
-    local_set[7] = cpl_written;
+    local_set                 = '0;
+    local_set[IRQ_RESULT]     = entry_landed[0];
+    local_set[IRQ_COMMIT]     = entry_landed[1];
+    local_set[IRQ_ABORT]      = entry_landed[2];
+    local_set[IRQ_DESC_ERROR] = desc_error;
+    local_set[IRQ_COMPLETION] = cpl_written;
   end
 
   assign local_clear = (host_core_done && host_write && (host_addr == ADDR_IRQ_STATUS)

@@ -22,6 +22,7 @@ module sx_la_core_standin (
   logic [5:0] irq_status;
   logic [2:0] status_state[32];
   int ready_percent;
+  int packets_received;
   int unsigned seed;
 
   // Packets received, one queue of beats per packet
@@ -84,11 +85,13 @@ module sx_la_core_standin (
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       llr_in.tready <= 1'b0;
+      packets_received <= 0;
     end else begin
       llr_in.tready <= (roll() < ready_percent);
       if (llr_in.tvalid && llr_in.tready) begin
         beats.push_back(llr_in.tdata);
         if (llr_in.tlast) begin
+          packets_received <= packets_received + 1;
           packets.push_back(beats);
           beats.delete();
         end

@@ -494,6 +494,10 @@ module sx_lookaside_tb;
           if (expected_cpl.size() == 0) begin
             fail($sformatf("completion %0d not expected", completions_seen));
           end else begin
+            // A result entry comes only after its job's whole LLR packet
+            if (entry[248+:4] == 4'd1 && u_core.packets_received <= int'(entry[224+:8]) - core_offset)
+              fail($sformatf("completion %0d for job %0d before its LLR packet ended",
+                             completions_seen, entry[224+:8]));
             if (entry != expected_cpl[0]) begin
               fail($sformatf("completion %0d is %h, expected %h", completions_seen, entry,
                              expected_cpl[0]));
