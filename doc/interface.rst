@@ -240,8 +240,7 @@ pushed again.
      - [21:16]
      - ERRORS: [16] LLR packet short, [17] LLR packet long, [18] soft-buffer
        read error, [19] soft-buffer write error, [20] array failed, [21] LLR
-       read error (lookaside variant only, zero in the inline variant; see
-       "Host errors")
+       read error, which only the lookaside variant sets (see "Host errors")
    * - 0
      - [31:24]
      - C, the number of code blocks (valid from RUNNING)
@@ -772,7 +771,9 @@ and RING_TAIL and CPL_HEAD count modulo 2 to the LOG2 + 1, so a full ring is
 told apart from an empty one. IRQ_STATUS bit 6 (DESC_ERROR) and bit 7
 (COMPLETION), with their enables in IRQ_ENABLE, exist in this variant only.
 In the inline variant the ring registers are unmapped, IRQ_STATUS bits 6 and
-7 read as zero and IRQ_ENABLE bit 7 reads as zero.
+7 read as zero and IRQ_ENABLE bit 7 reads as zero. In this variant RESULT,
+COMMIT and ABORT (IRQ_STATUS bits 0 to 2) are set by the completion ring, as
+described under "Results and completions".
 
 The ring registers (0x060 to 0x084) and the refused job registers complete in
 two cycles as described under "Registers". Every other access is passed
@@ -972,6 +973,12 @@ job's result has outcome 0 (decoded), the block sets the short-packet flag
 completion entry. A result of any other outcome is written as the core sent
 it.
 
+This differs from the inline rule for a short packet, where the packet ends
+early and every later LLR is zero. The lookaside rule was chosen because a
+read error in one burst says nothing about the LLRs of the job's other
+bursts, so zeroing only that burst loses the least, and the flag still tells
+you that the result rests on missing LLRs.
+
 The status table shows the same error. Word 0 of a job's entry has both the
 LLR read error bit (21) and the short-packet bit (16) set when any LLR read
 of its packet had an error response and the job was decoded (STATE 2 to 5).
@@ -980,12 +987,6 @@ the core, which is before STATE leaves RUNNING, because decoding needs the
 whole packet. In STATE 0, 1, 6 and 7 both bits read as the core holds them,
 and bit 21 is then zero. The inline variant has no LLR reads, and bit 21
 always reads zero there.
-
-This differs from the inline rule for a short packet, where the packet ends
-early and every later LLR is zero. The lookaside rule was chosen because a
-read error in one burst says nothing about the LLRs of the job's other
-bursts, so zeroing only that burst loses the least, and the flag still tells
-you that the result rests on missing LLRs.
 
 An error response on a write of a result packet sets bit 18 of word 0 in
 that packet's completion entry. The entry itself is written as usual, and
