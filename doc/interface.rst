@@ -829,7 +829,10 @@ software error, and the block then reads entries a second time.
 
 Each descriptor is queued as if its words had been written to JOB_DESC0 to
 JOB_DESC3 and JOB_PUSH, so the job takes the next handle, and DECODE_CFG is
-latched at that moment. RING_TAIL advances by one when the job is queued.
+latched at that moment. A DECODE_CFG write that completes before the RING_HEAD
+write that covers the descriptor applies to the job, and one that starts
+after RING_TAIL has passed the descriptor does not. For a write in between,
+which value the job takes is free. RING_TAIL advances by one when the job is queued.
 While all 32 handles are in use the block waits and tries again every 16
 cycles. Jobs therefore leave the ring in ring order, one handle per
 descriptor, and JOB_HANDLE shows the handle of the last queued job.
