@@ -881,9 +881,8 @@ With the bank step in the group test, the recording of the same run covers
 317 cycles, 269 of them in the group test, and the steps of ``make
 faultsim`` (run by hand on the testbench already built) found 5,405 of the
 7,788 collapsed faults, 69.40 % (70.12 % without the 40 leg bits), and
-29.94 % at the lane's result and flag. The bank step adds two pass beats to
-the lane's inputs, and the recording window ends later, so a few faults seen
-in the earlier window are no longer seen.
+29.94 % at the lane's result and flag. That is 3 faults fewer than before the
+bank step, and which faults differ has not been looked at.
 
 The slice's output and the lane's column input are separate ports of the
 wrapper, and the column comes from the recording, so a shifter fault counts
