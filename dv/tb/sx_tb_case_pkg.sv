@@ -1,0 +1,154 @@
+// Case file readers shared by the top-level benches
+
+package sx_tb_case_pkg;
+  import sx_tb_pkg::*;
+
+  typedef logic [LLR_BUS_W-1:0] case_beat_t;
+
+  function automatic int open_case_file(string dir, string name, bit required);
+    int fd;
+    fd = $fopen({dir, "/", name}, "r");
+    if (fd == 0 && required) note_error($sformatf("cannot open %s/%s", dir, name));
+    return fd;
+  endfunction
+
+  function automatic bit skip_line(string line);
+    if (line.len() == 0) return 1;
+    if (line[0] == "#" || line[0] == "\n" || line[0] == "\r") return 1;
+    return 0;
+  endfunction
+
+  function automatic string trim(string line);
+    int last;
+    last = line.len() - 1;
+    while (last >= 0 && (line[last] == "\n" || line[last] == "\r" || line[last] == " ")) last--;
+    return line.substr(0, last);
+  endfunction
+
+  // Register writes of config.txt
+  function automatic void read_config(string dir, ref logic [11:0] addrs[$],
+                                      ref logic [31:0] values[$]);
+    int fd;
+    int number;
+    string line;
+    addrs.delete();
+    values.delete();
+    fd = open_case_file(dir, "config.txt", 1);
+    number = 0;
+    forever begin
+      logic [31:0] addr;
+      logic [31:0] data;
+      if (fd == 0 || $fgets(line, fd) == 0) break;
+      number++;
+      if (skip_line(line)) continue;
+      if ($sscanf(line, "%h %h", addr, data) != 2) begin
+        note_error($sformatf("config.txt line %0d not parsed: %s", number, trim(line)));
+        continue;
+      end
+      addrs.push_back(addr[11:0]);
+      values.push_back(data);
+    end
+    if (fd != 0) $fclose(fd);
+  endfunction
+
+  // Descriptor words of jobs.txt
+  function automatic void read_jobs(string dir, ref logic [31:0] word0[$],
+                                    ref logic [31:0] word1[$], ref logic [31:0] word2[$],
+                                    ref logic [31:0] word3[$]);
+    int fd;
+    int number;
+    string line;
+    word0.delete();
+    word1.delete();
+    word2.delete();
+    word3.delete();
+    fd = open_case_file(dir, "jobs.txt", 1);
+    number = 0;
+    forever begin
+      logic [31:0] word[4];
+      if (fd == 0 || $fgets(line, fd) == 0) break;
+      number++;
+      if (skip_line(line)) continue;
+      if ($sscanf(line, "%h %h %h %h", word[0], word[1], word[2], word[3]) != 4) begin
+        note_error($sformatf("jobs.txt line %0d not parsed: %s", number, trim(line)));
+        continue;
+      end
+      word0.push_back(word[0]);
+      word1.push_back(word[1]);
+      word2.push_back(word[2]);
+      word3.push_back(word[3]);
+    end
+    if (fd != 0) $fclose(fd);
+  endfunction
+
+  // Soft-buffer faults of faults.txt, which a case may leave out
+  function automatic void read_faults(string dir, ref string kinds[$], ref logic [39:0] addrs[$]);
+    int fd;
+    int number;
+    string line;
+    kinds.delete();
+    addrs.delete();
+    fd = open_case_file(dir, "faults.txt", 0);
+    number = 0;
+    forever begin
+      string kind;
+      string what;
+      logic [39:0] addr;
+      if (fd == 0 || $fgets(line, fd) == 0) break;
+      number++;
+      if (skip_line(line)) continue;
+      if ($sscanf(line, "%s %h %s", kind, addr, what) != 3 || what != "slverr"
+          || (kind != "read" && kind != "write")) begin
+        note_error($sformatf("faults.txt line %0d not parsed: %s", number, trim(line)));
+        continue;
+      end
+      kinds.push_back(kind);
+      addrs.push_back(addr);
+    end
+    if (fd != 0) $fclose(fd);
+  endfunction
+
+  // Packets of a beat file: each line is LAST HEX with DIGITS hex digits
+  function automatic void read_beats(string dir, string name, int digits,
+                                     ref case_beat_t data[$], ref bit last_flags[$],
+                                     ref int first[$], ref int beats[$]);
+    int fd;
+    int number;
+    int start;
+    string line;
+    data.delete();
+    last_flags.delete();
+    first.delete();
+    beats.delete();
+    fd = open_case_file(dir, name, 1);
+    if (fd == 0) return;
+    number = 0;
+    start = 0;
+    forever begin
+      int last;
+      int fields;
+      int digits_read;
+      string hex;
+      case_beat_t value;
+      if ($fgets(line, fd) == 0) break;
+      number++;
+      if (skip_line(line)) continue;
+      fields = $sscanf(line, "%d %s", last, hex);
+      digits_read = $sscanf(hex, "%h", value);
+      if (fields != 2 || hex.len() != digits || last > 1 || digits_read != 1) begin
+        note_error($sformatf("%s line %0d not parsed: %s", name, number, trim(line)));
+        continue;
+      end
+      data.push_back(value);
+      last_flags.push_back(last[0]);
+      if (last[0]) begin
+        first.push_back(start);
+        beats.push_back(data.size() - start);
+        start = data.size();
+      end
+    end
+    $fclose(fd);
+    if (data.size() != start) note_error($sformatf("%s ends inside a packet", name));
+  endfunction
+
+endpackage
