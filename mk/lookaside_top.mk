@@ -5,22 +5,26 @@ TEST_TARGETS += test-lookaside-top
 LA_TB_BUILD := $(BUILD)/la_tb
 LA_TB_SIM   := $(LA_TB_BUILD)/obj/sim
 LA_TB_JOBS  ?= $(TB_JOBS)
-LA_TB_FILES := -f rtl/sx_ldpc_lookaside.f $(TB_CHK_F) dv/tb/sx_tb_pkg.sv dv/tb/sx_apb_bfm.sv \
+LA_TB_FILES := -f rtl/sx_ldpc_lookaside.f $(TB_CHK_F) dv/tb/sx_tb_pkg.sv dv/tb/sx_tb_case_pkg.sv dv/tb/sx_apb_bfm.sv \
 	dv/tb/sx_axi_mem_bfm.sv dv/tb/sx_port_chk.sv dv/tb/sx_la_host_chk.sv dv/tb/sx_la_chk_bind.sv \
 	dv/tb/sx_la_host_model.sv dv/tb/sx_la_tb_top.sv
 LA_TB_GENERATOR := $(PYTHON) dv/tb/gen_la_cases.py --out {out} --suite {suite}
 
 .PHONY: test-lookaside-top test-lookaside-top-long la-tb-build
 
-# Build the lookaside testbench; a build newer than every SystemVerilog source,
-# file list and make fragment is kept
+# Build the lookaside testbench. A build started after every SystemVerilog
+# source, file list and make fragment last changed is kept; the start is
+# stamped, because a source edited while the build runs is older than the
+# binary but was not compiled into it.
 la-tb-build:
 	@mkdir -p $(LA_TB_BUILD)
-	@if [ -x $(LA_TB_SIM) ] && [ -z "$$(find rtl dv/tb mk -type f \( -name '*.sv' -o -name '*.f' \
-		-o -name '*.mk' \) -newer $(LA_TB_SIM) | head -1)" ]; then \
-		echo "la-tb-build: $(LA_TB_SIM) is newer than every source, kept"; \
+	@if [ -x $(LA_TB_SIM) ] && [ -f $(LA_TB_BUILD)/started ] \
+		&& [ -z "$$(find rtl dv/tb mk -type f \( -name '*.sv' -o -name '*.f' \
+		-o -name '*.mk' \) -newer $(LA_TB_BUILD)/started | head -1)" ]; then \
+		echo "la-tb-build: $(LA_TB_SIM) was built after every source changed, kept"; \
 	else \
 		rm -rf $(LA_TB_BUILD)/obj; \
+		touch $(LA_TB_BUILD)/started; \
 		echo "la-tb-build: building sx_la_tb_top on rtl/sx_ldpc_lookaside.f"; \
 		if ! $(VERILATOR) $(TB_TOP_FLAGS) -Mdir $(LA_TB_BUILD)/obj -o sim $(LA_TB_FILES) \
 			--top-module sx_la_tb_top > $(LA_TB_BUILD)/build.log 2>&1; then \

@@ -12,7 +12,9 @@ import numpy as np
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
 import gen_cases  # noqa: E402
+import gen_fault_cases  # noqa: E402
 from gen_cases import Case, tbs_for  # noqa: E402
+from sxmodel import Config  # noqa: E402
 
 SEED = 7130
 BURST_BEATS = 16
@@ -191,6 +193,21 @@ def suite_host_errors():
     case.llr_faults = [(0, 0), (2, 1)]
     cases.append(case)
 
+    # SLVERR on a soft-buffer read in mid-job, while the host port carries
+    # the next packets: burst 4 of code block 1 of the retransmission reads
+    # as erasures, and the job on the other slot sees no error
+    case = LookasideCase(Case("sb_read_error", SEED + 16), ring_log2=2, cpl_log2=2)
+    case.case.config = Config(epoch_jobs=1)
+    b = tbs_for(2, 384, 2, "some")
+    case.case.fault("read", slot=12, cb=1, burst=4)
+    case.case.add("s", b, rv=0, rate=0.5, slot=12, channel="mild")
+    case.case.add("s", b, rv=2, new_data=False, rate=0.5, slot=12, channel="hard",
+                  note="burst 4 of code block 1 reads as erasures")
+    case.case.add("o", b, rv=0, rate=0.5, slot=13, channel="mild", note="other slot")
+    case.case.expect(1, "see a read error", lambda r: r.errors == 4)
+    case.case.expect(2, "see no error", lambda r: r.errors == 0)
+    cases.append(case)
+
     # SLVERR on a result write
     case = LookasideCase(Case("result_error", SEED + 13), ring_log2=3, cpl_log2=4)
     a = tbs_for(2, 104, 1, "some")
@@ -207,6 +224,16 @@ def suite_host_errors():
     return cases
 
 
+def suite_lane_fault():
+    """Jobs of an inline fault case; the lane fault comes from the plusargs."""
+    return [LookasideCase(gen_fault_cases.case_zc384(), ring_log2=3, cpl_log2=3)]
+
+
+def suite_lane_fault_retx():
+    """Retransmissions on one HARQ process, one job per epoch, for a fault after a commit."""
+    return [LookasideCase(gen_fault_cases.case_harq_chain(), ring_log2=2, cpl_log2=3)]
+
+
 SUITES = {
     "smoke": lambda: wrap(gen_cases.suite_smoke()),
     "bg2": lambda: wrap(gen_cases.suite_bg2()),
@@ -215,6 +242,8 @@ SUITES = {
     "intake": lambda: wrap(gen_cases.suite_intake()),
     "rings": suite_rings,
     "host_errors": suite_host_errors,
+    "lane_fault": suite_lane_fault,
+    "lane_fault_retx": suite_lane_fault_retx,
 }
 
 

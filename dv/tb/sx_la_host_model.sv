@@ -10,6 +10,7 @@ module sx_la_host_model #(
           sx_axi_if.subordinate host
 );
   import sx_tb_pkg::*;
+  import sx_tb_case_pkg::*;
 
   typedef logic [LLR_BUS_W-1:0] beat_t;
   typedef logic [RES_W-1:0] res_beat_t;
@@ -106,7 +107,7 @@ module sx_la_host_model #(
   int tail_seen;
   int entries_seen;
   int cpl_tail_count;
-  int next_job;
+  int next_inst;
   int released;
   int commits;
   int rejects;
@@ -114,9 +115,28 @@ module sx_la_host_model #(
   int lost_unresolved;
   bit lost_flag_pending;
   int lost_flags;
-  int waiting_job[$];
+  int waiting_inst[$];
   int waiting_epoch[$];
+  res_beat_t waiting_entry[$];
   bit job_released[int];
+
+  // Ring entries in push order, each with the job it carries
+  int inst_job[$];
+  int submit[$];
+
+  // Abort handling: a lane fault forced by the testbench lets the block
+  // abort, and the host then resubmits the dropped and cancelled jobs
+  bit lane_fault;
+  bit produce_hold;
+  bit abort_pending;
+  int abort_oldest;
+  int abort_newest;
+  bit first_after_abort;
+  int aborts;
+  int cancels;
+  int resend[$];
+  int aborted_inst[$];
+  bit cancel_expected[int];
   int last_commit;
   bit saw_result;
   bit saw_commit;
@@ -127,7 +147,7 @@ module sx_la_host_model #(
   // Traffic seen on the host port, counted from reset
   int desc_read_count;
   int cpl_write_count;
-  int llr_job;
+  int llr_inst;
   int llr_beat;
   int read_job[$];
   longint unsigned llr_start[int];
@@ -136,6 +156,12 @@ module sx_la_host_model #(
 
   // Descriptor junk written into the ignored fields
   bit junk;
+
+  // Write every descriptor that fits at once, and queue every job of the case
+  // before CTRL.ENABLE is set
+  bit produce_whole;
+  bit enable_when_queued;
+  int job_epoch[int];
 
   // Negative run: change one payload byte of the first result buffer in
   // host memory before it is compared
@@ -146,6 +172,9 @@ module sx_la_host_model #(
     now = 0;
     rng = rng_seed(plusarg_int("seed", 1), SALT);
     junk = plusarg_int("junk", 1) != 0;
+    produce_whole = 0;
+    enable_when_queued = 0;
+    lane_fault = 0;
     corrupt_result = 0;
     corrupted = 0;
     ring_log2 = 4;
@@ -185,7 +214,7 @@ module sx_la_host_model #(
     tail_seen = 0;
     entries_seen = 0;
     cpl_tail_count = 0;
-    next_job = 0;
+    next_inst = 0;
     released = 0;
     commits = 0;
     rejects = 0;
@@ -193,16 +222,31 @@ module sx_la_host_model #(
     lost_unresolved = 0;
     lost_flag_pending = 0;
     lost_flags = 0;
-    waiting_job.delete();
+    waiting_inst.delete();
     waiting_epoch.delete();
+    waiting_entry.delete();
     job_released.delete();
+    job_epoch.delete();
+    inst_job.delete();
+    submit.delete();
+    foreach (desc0[job]) submit.push_back(job);
+    produce_hold = 0;
+    abort_pending = 0;
+    abort_oldest = 0;
+    abort_newest = 0;
+    first_after_abort = 0;
+    aborts = 0;
+    cancels = 0;
+    resend.delete();
+    aborted_inst.delete();
+    cancel_expected.delete();
     last_commit = -1;
     saw_result = 0;
     saw_commit = 0;
     sb_errors = 0;
     desc_read_count = 0;
     cpl_write_count = 0;
-    llr_job = 0;
+    llr_inst = 0;
     llr_beat = 0;
     read_job.delete();
     llr_start.delete();
@@ -215,62 +259,12 @@ module sx_la_host_model #(
     return exp_first.size();
   endfunction
 
+  // Ring entries the block queues: all written, or those before a failing descriptor
+  function automatic int queued_count();
+    return desc_fault >= 0 ? desc_fault : inst_job.size();
+  endfunction
+
   // Case loading
-
-  function automatic int open_case_file(string dir, string name, bit required);
-    int fd;
-    fd = $fopen({dir, "/", name}, "r");
-    if (fd == 0 && required) note_error($sformatf("cannot open %s/%s", dir, name));
-    return fd;
-  endfunction
-
-  function automatic bit skip_line(string line);
-    if (line.len() == 0) return 1;
-    if (line[0] == "#" || line[0] == "\n" || line[0] == "\r") return 1;
-    return 0;
-  endfunction
-
-  function automatic void load_beats(string dir, string name, int digits, bit wide);
-    int fd;
-    int number;
-    int first;
-    int count;
-    string line;
-    fd = open_case_file(dir, name, 1);
-    if (fd == 0) return;
-    number = 0;
-    first = 0;
-    count = 0;
-    forever begin
-      int last;
-      int fields;
-      string hex;
-      beat_t value;
-      if ($fgets(line, fd) == 0) break;
-      number++;
-      if (skip_line(line)) continue;
-      fields = $sscanf(line, "%d %s", last, hex);
-      if (fields != 2 || hex.len() != digits || last > 1 || $sscanf(hex, "%h", value) != 1) begin
-        note_error($sformatf("%s line %0d not parsed", name, number));
-        continue;
-      end
-      if (wide) llr_data.push_back(value);
-      else exp_data.push_back(value[RES_W-1:0]);
-      count++;
-      if (last != 0) begin
-        if (wide) begin
-          llr_first.push_back(first);
-          llr_beats.push_back(count - first);
-        end else begin
-          exp_first.push_back(first);
-          exp_beats.push_back(count - first);
-        end
-        first = count;
-      end
-    end
-    $fclose(fd);
-    if (count != first) note_error($sformatf("%s ends inside a packet", name));
-  endfunction
 
   function automatic void load_settings(string dir);
     int fd;
@@ -332,67 +326,25 @@ module sx_la_host_model #(
       end
     end
     if (fd != 0) $fclose(fd);
+
+    // Ring sizes given on the command line replace the case's own
+    void'($value$plusargs("ring_log2=%d", ring_log2));
+    void'($value$plusargs("cpl_log2=%d", cpl_log2));
   endfunction
 
   function automatic void load_case(string dir);
     int fd;
-    int number;
     string line;
-    config_addr.delete();
-    config_data.delete();
-    desc0.delete();
-    desc1.delete();
-    desc2.delete();
-    desc3.delete();
-    llr_data.delete();
-    llr_first.delete();
-    llr_beats.delete();
-    exp_data.delete();
-    exp_first.delete();
-    exp_beats.delete();
-    fault_kind.delete();
-    fault_addr.delete();
+    case_beat_t wide_data[$];
+    bit last_flags[$];
     intake_jobs.delete();
-
-    // Register writes
-    fd = open_case_file(dir, "config.txt", 1);
-    number = 0;
-    forever begin
-      logic [31:0] addr;
-      logic [31:0] data;
-      if (fd == 0 || $fgets(line, fd) == 0) break;
-      number++;
-      if (skip_line(line)) continue;
-      if ($sscanf(line, "%h %h", addr, data) != 2) begin
-        note_error($sformatf("config.txt line %0d not parsed", number));
-        continue;
-      end
-      config_addr.push_back(addr[11:0]);
-      config_data.push_back(data);
-    end
-    if (fd != 0) $fclose(fd);
-
-    // Job descriptors
-    fd = open_case_file(dir, "jobs.txt", 1);
-    number = 0;
-    forever begin
-      logic [31:0] word[4];
-      if (fd == 0 || $fgets(line, fd) == 0) break;
-      number++;
-      if (skip_line(line)) continue;
-      if ($sscanf(line, "%h %h %h %h", word[0], word[1], word[2], word[3]) != 4) begin
-        note_error($sformatf("jobs.txt line %0d not parsed", number));
-        continue;
-      end
-      desc0.push_back(word[0]);
-      desc1.push_back(word[1]);
-      desc2.push_back(word[2]);
-      desc3.push_back(word[3]);
-    end
-    if (fd != 0) $fclose(fd);
-
-    load_beats(dir, "llr.hex", LLR_BUS_W / 4, 1);
-    load_beats(dir, "expected.hex", RES_W / 4, 0);
+    read_config(dir, config_addr, config_data);
+    read_jobs(dir, desc0, desc1, desc2, desc3);
+    read_beats(dir, "llr.hex", LLR_BUS_W / 4, llr_data, last_flags, llr_first, llr_beats);
+    read_beats(dir, "expected.hex", RES_W / 4, wide_data, last_flags, exp_first, exp_beats);
+    exp_data.delete();
+    foreach (wide_data[i]) exp_data.push_back(wide_data[i][RES_W-1:0]);
+    read_faults(dir, fault_kind, fault_addr);
     load_settings(dir);
     if (llr_first.size() != desc0.size())
       note_error($sformatf("llr.hex holds %0d packets for %0d jobs", llr_first.size(),
@@ -400,26 +352,6 @@ module sx_la_host_model #(
     if (exp_first.size() != (desc_fault >= 0 ? desc_fault : desc0.size()))
       note_error($sformatf("expected.hex holds %0d packets for %0d jobs", exp_first.size(),
                            desc0.size()));
-
-    // Soft-buffer faults
-    fd = open_case_file(dir, "faults.txt", 0);
-    number = 0;
-    forever begin
-      string kind;
-      string what;
-      logic [39:0] addr;
-      if (fd == 0 || $fgets(line, fd) == 0) break;
-      number++;
-      if (skip_line(line)) continue;
-      if ($sscanf(line, "%s %h %s", kind, addr, what) != 3 || what != "slverr"
-          || (kind != "read" && kind != "write")) begin
-        note_error($sformatf("faults.txt line %0d not parsed", number));
-        continue;
-      end
-      fault_kind.push_back(kind);
-      fault_addr.push_back(addr);
-    end
-    if (fd != 0) $fclose(fd);
 
     // Intake jobs
     fd = open_case_file(dir, "meta.txt", 0);
@@ -546,7 +478,7 @@ module sx_la_host_model #(
     foreach (config_addr[i]) begin
       if (config_addr[i] == REG_CTRL) begin
         ctrl_written = 1;
-        if (hold_enable) continue;
+        if (hold_enable || enable_when_queued) continue;
       end
       reg_write(config_addr[i], config_data[i], 0);
       if (config_addr[i] == REG_IRQ_ENABLE) irq_enable = config_data[i];
@@ -560,7 +492,8 @@ module sx_la_host_model #(
     irq_enable[IRQ_COMPLETION] = 1;
     reg_write(REG_IRQ_ENABLE, irq_enable, 0);
     ctrl_enable = 1;
-    if (!hold_enable && !ctrl_written) reg_write(REG_CTRL, 32'h1 << CTRL_ENABLE, 0);
+    if (!hold_enable && !enable_when_queued && !ctrl_written)
+      reg_write(REG_CTRL, 32'h1 << CTRL_ENABLE, 0);
   endtask
 
   // Descriptor of a job, with junk in every ignored field
@@ -596,7 +529,7 @@ module sx_la_host_model #(
       logic [31:0] tail;
       int free;
       int count;
-      if (produced >= desc0.size()) begin
+      if (submit.size() == 0 || produce_hold) begin
         @(posedge clk);
         continue;
       end
@@ -604,14 +537,18 @@ module sx_la_host_model #(
       tail_seen += (int'(tail) - tail_seen % modulus + modulus) % modulus;
       if (tail_seen > head_count)
         note_error($sformatf("RING_TAIL %0d passes RING_HEAD %0d", tail, head_count % modulus));
+
+      // An abort entry taken during the read holds the ring
+      if (produce_hold) continue;
       free = ring_size() - (head_count - tail_seen);
       count = free;
-      if (count > desc0.size() - produced) count = desc0.size() - produced;
-      if (count > 1 && draw(2) == 0) count = 1 + int'(draw(count));
+      if (count > submit.size()) count = submit.size();
+      if (count > 1 && !produce_whole && draw(2) == 0) count = 1 + int'(draw(count));
       if (count > 0) begin
         for (int i = 0; i < count; i++) begin
+          inst_job.push_back(submit.pop_front());
           u_mem.poke(RING_BASE + addr_t'((produced + i) % ring_size()) * DESC_BYTES,
-                     descriptor(produced + i));
+                     descriptor(inst_job[produced+i]));
         end
         produced += count;
         head_count = produced;
@@ -725,6 +662,99 @@ module sx_la_host_model #(
     $display("[%0d] job %0d released, epoch %0d", now, job, epoch);
   endfunction
 
+  // Abort entry: drop the results of the aborted epochs, expect every ring
+  // entry without a result to come back cancelled, and hold the ring
+  function automatic void take_abort(res_beat_t entry);
+    int kept_inst[$];
+    int kept_epoch[$];
+    res_beat_t kept_entry[$];
+    int dropped[$];
+    abort_newest = int'(entry[23:16]);
+    abort_oldest = int'(entry[39:32]);
+    if (!lane_fault) begin
+      note_error($sformatf("abort entry for epochs %0d to %0d with no lane fault", abort_oldest,
+                           abort_newest));
+      return;
+    end
+    if (entry[255:224] != {4'd0, 4'(KIND_ABORT), 24'd0} || entry[223:40] != '0
+        || entry[31:24] != '0 || entry[15:4] != '0)
+      note_error($sformatf("abort entry %h has nonzero reserved bits", entry));
+    aborts++;
+    $display("[%0d] abort epochs %0d to %0d", now, abort_oldest, abort_newest);
+
+    // Results of the aborted epochs are dropped; none may be older
+    foreach (waiting_inst[i]) begin
+      if (8'(waiting_epoch[i] - abort_oldest) > 8'(abort_newest - abort_oldest)) begin
+        note_error($sformatf("abort of epochs %0d to %0d leaves job %0d of epoch %0d uncommitted",
+                             abort_oldest, abort_newest, inst_job[waiting_inst[i]],
+                             waiting_epoch[i]));
+        kept_inst.push_back(waiting_inst[i]);
+        kept_epoch.push_back(waiting_epoch[i]);
+        kept_entry.push_back(waiting_entry[i]);
+      end else begin
+        dropped.push_back(waiting_inst[i]);
+        aborted_inst.push_back(waiting_inst[i]);
+        $display("[%0d] job %0d of aborted epoch %0d dropped", now, inst_job[waiting_inst[i]],
+                 waiting_epoch[i]);
+      end
+    end
+    waiting_inst  = kept_inst;
+    waiting_epoch = kept_epoch;
+    waiting_entry = kept_entry;
+
+    // Every ring entry written so far without a result is cancelled
+    produce_hold = 1;
+    for (int inst = next_inst; inst < inst_job.size(); inst++) begin
+      cancel_expected[inst] = 1;
+      dropped.push_back(inst);
+    end
+    dropped.sort();
+    foreach (dropped[i]) resend.push_back(inst_job[dropped[i]]);
+    abort_pending = 1;
+  endfunction
+
+  // After an abort entry: check the status registers, wait until the block
+  // has queued every written descriptor, acknowledge and resubmit
+  task automatic acknowledge_abort();
+    logic [31:0] value;
+    int modulus;
+    modulus = 2 << ring_log2;
+    abort_pending = 0;
+
+    // Aborted jobs keep STATE aborted until their handles are pushed again
+    foreach (aborted_inst[i]) begin
+      int inst;
+      inst = aborted_inst[i];
+      if (inst_job.size() - inst > JOBS) continue;
+      reg_read(REG_JOB_STATUS + 12'(32 * (inst % JOBS)), value);
+      if (int'(value[2:0]) != STATE_ABORTED)
+        note_error($sformatf("job %0d of an aborted epoch: JOB_STATUS word 0 0x%h, expected STATE %0d",
+                             inst_job[inst], value, STATE_ABORTED));
+    end
+    aborted_inst.delete();
+    reg_read(REG_STATUS, value);
+    if (!value[STATUS_ABORT_WAIT])
+      note_error($sformatf("STATUS 0x%h after an abort entry, ABORT_PENDING clear", value));
+    reg_read(REG_SWEEP_COUNT, value);
+    if (value[31:16] == 0) note_error("abort entry with no failing sweep in SWEEP_COUNT");
+
+    // Descriptors written before the abort entry are queued, and so cancelled
+    forever begin
+      reg_read(REG_RING_TAIL, value);
+      if (int'(value) == head_count % modulus) break;
+      repeat (16) @(posedge clk);
+    end
+    reg_write(REG_CTRL, (32'(ctrl_enable) << CTRL_ENABLE) | (32'h1 << CTRL_ABORT_ACK), 0);
+    reg_read(REG_STATUS, value);
+    if (value[STATUS_ABORT_WAIT])
+      note_error($sformatf("STATUS 0x%h after ABORT_ACK, ABORT_PENDING set", value));
+    $display("[%0d] ABORT_ACK written, %0d jobs to resubmit", now, resend.size());
+    for (int i = resend.size() - 1; i >= 0; i--) submit.push_front(resend[i]);
+    resend.delete();
+    first_after_abort = 1;
+    produce_hold = 0;
+  endtask
+
   // Handle one completion entry
   function automatic void take_entry(res_beat_t entry);
     int kind;
@@ -747,23 +777,30 @@ module sx_la_host_model #(
     entries_seen++;
     case (kind)
       KIND_RESULT: begin
+        int inst;
         int job;
-        job = next_job++;
+        int outcome;
+        inst = next_inst++;
         saw_result = 1;
 
         // Results whose entries were lost
-        while (lost_unresolved > 0 && job < expected_jobs()
-               && entry[ENTRY_TAG_LSB+:16] != desc3[job][31:16]) begin
-          $display("[%0d] job %0d: its completion entry was lost", now, job);
-          release_job(job, -1);
-          job = next_job++;
+        while (lost_unresolved > 0 && inst < queued_count()
+               && entry[ENTRY_TAG_LSB+:16] != desc3[inst_job[inst]][31:16]) begin
+          $display("[%0d] job %0d: its completion entry was lost", now, inst_job[inst]);
+          release_job(inst_job[inst], -1);
+          inst = next_inst++;
           lost_unresolved--;
         end
-        if (job >= expected_jobs()) begin
+        if (inst >= queued_count()) begin
           note_error($sformatf("completion of a result with no job expected (entry %0d)",
                                entries_seen - 1));
           return;
         end
+        job = inst_job[inst];
+        outcome = int'(entry[1:0]);
+        job_epoch[job] = int'(entry[TRAILER_EPOCH_LSB+:8]);
+        $display("[%0d] result entry of job %0d, outcome %0d, epoch %0d", now, job, outcome,
+                 entry[TRAILER_EPOCH_LSB+:8]);
         if (lost_flag_pending && entry[FLAG_WRITE_ERROR] && !result_write_fault.exists(job)) begin
           lost_flag_pending = 0;
           lost_flags++;
@@ -774,21 +811,48 @@ module sx_la_host_model #(
                                entry[ENTRY_TAG_LSB+:16], job, desc3[job][31:16]));
           return;
         end
-        check_result(job, entry);
-        if (entry[1:0] == 2'(OUTCOME_DECODED)) begin
-          waiting_job.push_back(job);
-          waiting_epoch.push_back(int'(entry[TRAILER_EPOCH_LSB+:8]));
-          if (int'(entry[TRAILER_EPOCH_LSB+:8]) == last_commit)
+
+        // Ring entries queued when an abort entry arrived come back cancelled
+        if (cancel_expected.exists(inst)) begin
+          if (outcome != OUTCOME_CANCELLED)
+            note_error($sformatf("job %0d queued before ABORT_ACK returned outcome %0d, not cancelled",
+                                 job, outcome));
+          else if (entry[7:4] != '0 || entry[16] || entry[TRAILER_EPOCH_LSB-1:32] != '0)
+            note_error($sformatf("cancelled job %0d entry %h carries decoding results", job, entry));
+          cancels++;
+          $display("[%0d] job %0d cancelled, ring entry %0d", now, job, inst);
+          return;
+        end
+        if (outcome == OUTCOME_CANCELLED) begin
+          note_error($sformatf("job %0d cancelled with no abort entry", job));
+          return;
+        end
+        if (outcome == OUTCOME_DECODED) begin
+          int result_epoch;
+          result_epoch = int'(entry[TRAILER_EPOCH_LSB+:8]);
+          if (first_after_abort && result_epoch != (abort_newest + 1) % 256)
+            note_error($sformatf("first epoch after the abort of epochs %0d to %0d is %0d",
+                                 abort_oldest, abort_newest, result_epoch));
+          first_after_abort = 0;
+
+          // A decoded result of an epoch that may still abort is compared at its commit
+          if (!lane_fault) check_result(job, entry);
+          waiting_inst.push_back(inst);
+          waiting_epoch.push_back(result_epoch);
+          waiting_entry.push_back(entry);
+          if (result_epoch == last_commit)
             note_error($sformatf("job %0d result in epoch %0d after its commit", job,
                                  last_commit));
         end else begin
-          if (entry[1:0] == 2'(OUTCOME_REJECTED)) rejects++;
+          check_result(job, entry);
+          if (outcome == OUTCOME_REJECTED) rejects++;
           release_job(job, -1);
         end
       end
       KIND_COMMIT: begin
-        int kept_job[$];
+        int kept_inst[$];
         int kept_epoch[$];
+        res_beat_t kept_entry[$];
         bit found;
         bit older_released;
         found = 0;
@@ -797,30 +861,30 @@ module sx_la_host_model #(
         commits++;
         if (entry[255:224] != {4'd0, 4'(KIND_COMMIT), 24'd0} || entry[223:24] != '0)
           note_error($sformatf("commit entry %h has nonzero reserved bits", entry));
-        foreach (waiting_job[i]) begin
-          if (waiting_epoch[i] == epoch) begin
-            release_job(waiting_job[i], epoch);
-            found = 1;
-          end else if (!found && lost_unresolved > 0) begin
-            // The commit of this older epoch was a lost entry
-            release_job(waiting_job[i], waiting_epoch[i]);
-            older_released = 1;
+        foreach (waiting_inst[i]) begin
+          if (waiting_epoch[i] == epoch || (!found && lost_unresolved > 0)) begin
+            // An older epoch released here had its commit entry lost
+            if (lane_fault) check_result(inst_job[waiting_inst[i]], waiting_entry[i]);
+            release_job(inst_job[waiting_inst[i]], waiting_epoch[i]);
+            if (waiting_epoch[i] == epoch) found = 1;
+            else older_released = 1;
           end else begin
             if (!found)
               note_error($sformatf("commit of epoch %0d before older epoch %0d", epoch,
                                    waiting_epoch[i]));
-            kept_job.push_back(waiting_job[i]);
+            kept_inst.push_back(waiting_inst[i]);
             kept_epoch.push_back(waiting_epoch[i]);
+            kept_entry.push_back(waiting_entry[i]);
           end
         end
-        waiting_job  = kept_job;
+        waiting_inst  = kept_inst;
         waiting_epoch = kept_epoch;
+        waiting_entry = kept_entry;
         if (older_released) lost_unresolved--;
-        last_commit  = epoch;
+        last_commit = epoch;
         $display("[%0d] commit epoch %0d", now, epoch);
       end
-      KIND_ABORT: note_error($sformatf("abort entry for epochs %0d to %0d with no lane fault",
-                                       entry[39:32], epoch));
+      KIND_ABORT: take_abort(entry);
       default: note_error($sformatf("completion entry of unknown kind %0d: %h", kind, entry));
     endcase
   endfunction
@@ -854,13 +918,38 @@ module sx_la_host_model #(
       end
       cpl_tail_count += pending;
       reg_write(REG_CPL_TAIL, 32'(cpl_tail_count % modulus), 0);
-      if (released == expected_jobs() && waiting_job.size() == 0) finished = 1;
+      if (abort_pending) acknowledge_abort();
+      if (released == expected_jobs() && waiting_inst.size() == 0 && submit.size() == 0)
+        finished = 1;
     end
+  endtask
+
+  // Every job of the case queued with CTRL.ENABLE clear, then enabled, so that
+  // the jobs start as back to back as the inline MAC pushes them
+  task automatic enable_loop();
+    logic [31:0] tail;
+    int modulus;
+    modulus = 2 << ring_log2;
+    if (desc0.size() > ring_size() || desc0.size() > JOBS)
+      note_error($sformatf("%0d jobs do not fit a ring of %0d entries and %0d handles",
+                           desc0.size(), ring_size(), JOBS));
+    forever begin
+      while (produced < desc0.size()) @(posedge clk);
+      reg_read(REG_RING_TAIL, tail);
+      if (int'(tail) == produced % modulus) break;
+      repeat (16) @(posedge clk);
+    end
+    $display("[%0d] all %0d jobs queued with CTRL.ENABLE clear, enabling", now, produced);
+    reg_write(REG_CTRL, 32'h1 << CTRL_ENABLE, 0);
   endtask
 
   // Full descriptor ring: 32 jobs queued with CTRL.ENABLE clear, the ring full
   task automatic hold_loop();
     logic [31:0] tail;
+    if (enable_when_queued) begin
+      enable_loop();
+      forever @(posedge clk);
+    end
     if (!hold_enable) forever @(posedge clk);
     while (produced < JOBS + ring_size()) @(posedge clk);
     repeat (400) @(posedge clk);
@@ -885,7 +974,7 @@ module sx_la_host_model #(
     if (!rst_n) begin
       desc_read_count = 0;
       cpl_write_count = 0;
-      llr_job = 0;
+      llr_inst = 0;
       llr_beat = 0;
       read_job.delete();
     end else begin
@@ -902,35 +991,30 @@ module sx_la_host_model #(
           if (desc_read_count + beats > head_count)
             note_error($sformatf("descriptor read of entries %0d to %0d with RING_HEAD at %0d",
                                  desc_read_count, desc_read_count + beats - 1, head_count));
+          $display("[%0d] descriptor read of ring entries %0d to %0d", now, desc_read_count,
+                   desc_read_count + beats - 1);
           desc_read_count += beats;
           for (int i = 0; i < beats; i++) read_job.push_back(-1);
         end else if (region == "llr") begin
           int job;
           int beat;
-          job  = llr_job;
+          job  = llr_inst < inst_job.size() ? inst_job[llr_inst] : -1;
           beat = llr_beat;
 
-          // A job whose packet met a read error may leave the rest unread
-          if (job < desc0.size() && beat > 0 && host.araddr == llr_addr[(job + 1) % desc0.size()]
-              && job + 1 < desc0.size()) begin
-            if (llr_faulted(job)) begin
-              job  = job + 1;
-              beat = 0;
-            end
-          end
-          if (job >= desc0.size() || host.araddr != llr_addr[job] + addr_t'(beat) * LLR_BEAT_BYTES
-              || beat + beats > llr_beats[job])
+          // Every packet is read whole and in ring order, also after a read error
+          if (llr_inst >= queued_count())
+            note_error($sformatf("LLR read at 0x%h for ring entry %0d, which is never queued",
+                                 host.araddr, llr_inst));
+          else if (host.araddr != llr_addr[job] + addr_t'(beat) * LLR_BEAT_BYTES
+                   || beat + beats > llr_beats[job])
             note_error($sformatf("LLR read at 0x%h of %0d beats, expected job %0d beat %0d",
                                  host.araddr, beats, job, beat));
-          if (job >= expected_jobs())
-            note_error($sformatf("LLR read for job %0d, which is never queued", job));
           for (int i = 0; i < beats; i++) read_job.push_back(job);
           beat += beats;
-          if (job < desc0.size() && beat >= llr_beats[job]) begin
-            job++;
+          if (job >= 0 && beat >= llr_beats[job]) begin
+            llr_inst++;
             beat = 0;
           end
-          llr_job  = job;
           llr_beat = beat;
         end else begin
           for (int i = 0; i < beats; i++) read_job.push_back(-1);
@@ -1003,27 +1087,43 @@ module sx_la_host_model #(
     end
     cpl_tail_count += (int'(value) - cpl_tail_count % cpl_modulus + cpl_modulus) % cpl_modulus;
     reg_write(REG_CPL_TAIL, 32'(cpl_tail_count % cpl_modulus), 0);
-    if (waiting_job.size() != 0)
-      note_error($sformatf("%0d decoded results wait for a commit at the end", waiting_job.size()));
+    if (waiting_inst.size() != 0)
+      note_error($sformatf("%0d decoded results wait for a commit at the end", waiting_inst.size()));
     if (completion_fault >= 0)
       $display("completion write errors: %0d entries lost, %0d write-error flags seen", lost_entries,
                lost_flags);
     if (completion_fault >= 0 && lost_entries == 0)
       note_error("the faulted completion slot was never written");
 
-    // Rings: a descriptor error leaves RING_TAIL at the failing entry
+    // Rings: a descriptor error leaves RING_TAIL at the failing entry, and
+    // JOB_HANDLE at the job before it
+    if (desc_fault > 0) begin
+      reg_read(REG_JOB_HANDLE, value);
+      if (value[4:0] != 5'((desc_fault - 1) % JOBS) || !value[8])
+        note_error($sformatf("JOB_HANDLE 0x%h after a descriptor error at ring entry %0d", value,
+                             desc_fault));
+    end
     reg_read(REG_RING_TAIL, value);
-    if (int'(value) != expected_jobs() % ring_modulus)
+    if (int'(value) != queued_count() % ring_modulus)
       note_error($sformatf("RING_TAIL %0d at the end, expected %0d", value,
-                           expected_jobs() % ring_modulus));
+                           queued_count() % ring_modulus));
     reg_read(REG_CPL_HEAD, value);
     if (int'(value) != cpl_tail_count % cpl_modulus)
       note_error($sformatf("CPL_HEAD %0d at the end, %0d entries taken", value, cpl_tail_count));
     if (lost_unresolved != 0)
       note_error($sformatf("%0d lost completion entries matched no result or commit",
                            lost_unresolved));
-    if (next_job != expected_jobs())
-      note_error($sformatf("%0d result entries for %0d expected jobs", next_job, expected_jobs()));
+    if (next_inst != queued_count())
+      note_error($sformatf("%0d result entries for %0d queued ring entries", next_inst,
+                           queued_count()));
+    if (released != expected_jobs())
+      note_error($sformatf("%0d of %0d expected jobs released", released, expected_jobs()));
+
+    // Packets of every queued job read whole
+    if (llr_inst != queued_count() || llr_beat != 0)
+      note_error($sformatf(
+                 "LLR reads end at ring entry %0d beat %0d, expected the %0d packets read whole",
+                 llr_inst, llr_beat, queued_count()));
     reg_read(REG_STATUS, value);
     if (value[5:0] != 0 || value[14:12] != 0)
       note_error($sformatf("STATUS 0x%h at the end: jobs or epochs outstanding", value));
@@ -1033,6 +1133,7 @@ module sx_la_host_model #(
     expected = '0;
     expected[IRQ_RESULT] = saw_result;
     expected[IRQ_COMMIT] = saw_commit;
+    expected[IRQ_ABORT] = aborts > 0;
     expected[IRQ_SB_ERROR] = memory_errors;
     expected[IRQ_REJECT] = rejects > 0;
     expected[IRQ_DESC_ERROR] = desc_fault >= 0;

@@ -133,6 +133,7 @@ module sx_la_tb_top;
   longint unsigned timeout;
   longint unsigned rng;
   bit ended;
+  bit started;
   bit write_faults;
 
   // Clock, reset and cycle count
@@ -141,6 +142,7 @@ module sx_la_tb_top;
     rst_n = 0;
     rst_n_next = 0;
     ended = 0;
+    started = 0;
     cycle = 0;
   end
 
@@ -190,6 +192,112 @@ module sx_la_tb_top;
       release u_dut.m_host_awvalid;
     end
   end
+
+  // Lane fault: a node-processor result bit stuck from the testbench,
+  // +lane_fault=GROUP,LANE,BIT,VALUE,COMMITS,DELAY with LANE 0 or 9, forced
+  // DELAY cycles after the host has taken COMMITS commit entries
+  string lane_fault_text;
+  int fault_group;
+  int fault_lane;
+  int fault_bit;
+  int fault_value;
+  int fault_commits;
+  int fault_delay;
+  bit fault_armed;
+  bit fault_fired;
+  bit fire;
+  longint unsigned fault_due;
+  int expect_failed;
+  int expect_mode;
+  int expect_aborts;
+
+  initial fire = 0;
+
+  function automatic void read_lane_fault();
+    fault_armed = 0;
+    fault_fired = 0;
+    fault_group = -1;
+    if ($value$plusargs("lane_fault=%s", lane_fault_text)) begin
+      if ($sscanf(lane_fault_text, "%d,%d,%d,%d,%d,%d", fault_group, fault_lane, fault_bit,
+                  fault_value, fault_commits, fault_delay) != 6 || fault_group < 0
+          || fault_group >= sx_pkg::GROUPS || !(fault_lane inside {0, 9}) || fault_bit < 0
+          || fault_bit >= sx_pkg::POST_W) begin
+        note_error($sformatf("+lane_fault=%s cannot be placed", lane_fault_text));
+        fault_group = -1;
+      end
+    end
+    if (!$value$plusargs("expect_failed=%h", expect_failed)) expect_failed = -1;
+    expect_mode = plusarg_int("expect_mode", -1);
+    expect_aborts = plusarg_int("expect_aborts", -1);
+  endfunction
+
+  // Arm the fault, then force it for the rest of the run
+  always @(posedge clk) begin
+    fire <= 0;
+    if (rst_n && started && fault_group >= 0 && !fault_fired) begin
+      if (!fault_armed && u_host.commits >= fault_commits) begin
+        fault_armed = 1;
+        fault_due = cycle + longint'(fault_delay);
+      end
+      if (fault_armed && cycle >= fault_due) begin
+        fault_fired = 1;
+        fire <= 1;
+        $display("[%0d] forcing lane fault %s", cycle, lane_fault_text);
+      end
+    end
+  end
+
+  for (genvar g = 0; g < sx_pkg::GROUPS; g++) begin : g_fault_group
+    for (genvar i = 0; i < 2; i++) begin : g_fault_lane
+      localparam int LANE = i == 0 ? 0 : 9;
+      for (genvar b = 0; b < sx_pkg::POST_W; b++) begin : g_fault_bit
+        always @(posedge clk) begin
+          if (fire && fault_group == g && fault_lane == LANE && fault_bit == b) begin
+            if (fault_value != 0)
+              force u_dut.u_core.u_array.g_group[g].u_group.g_lane[LANE].u_lane.result[b] = 1'b1;
+            else
+              force u_dut.u_core.u_array.g_group[g].u_group.g_lane[LANE].u_lane.result[b] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Repair state at the end of a lane-fault run, read over APB
+  task automatic check_repair();
+    logic [31:0] value;
+    bit error;
+    if (fault_group >= 0 && !fault_fired)
+      note_error($sformatf("lane fault %s was never forced", lane_fault_text));
+    u_host.u_apb.read(REG_FAILED_GROUPS, value, error);
+    if (expect_failed >= 0 && (error || value != 32'(expect_failed)))
+      note_error($sformatf("FAILED_GROUPS 0x%h, expected 0x%h", value, expect_failed));
+    if (fault_group < 0 && value != '0)
+      note_error($sformatf("FAILED_GROUPS 0x%h with no lane fault", value));
+    $display("repair: FAILED_GROUPS 0x%h, %0d aborts, %0d cancelled", value, u_host.aborts,
+             u_host.cancels);
+    u_host.u_apb.read(REG_STATUS, value, error);
+    if (expect_mode >= 0 && int'(value[9:8]) != expect_mode)
+      note_error($sformatf("STATUS.MODE %0d, expected %0d", value[9:8], expect_mode));
+    if (expect_aborts >= 0 && u_host.aborts < expect_aborts)
+      note_error($sformatf("%0d abort entries, expected at least %0d", u_host.aborts,
+                           expect_aborts));
+  endtask
+
+  // Print STATUS and RING_TAIL every +status_every=N cycles while jobs run
+  task automatic status_loop(int period);
+    logic [31:0] status;
+    logic [31:0] tail;
+    bit error;
+    if (period <= 0) return;
+    forever begin
+      repeat (period) @(posedge clk);
+      u_host.u_apb.read(REG_STATUS, status, error);
+      u_host.u_apb.read(REG_RING_TAIL, tail, error);
+      $display("[%0d] STATUS 0x%h (%0d handles, epoch %0d, %0d uncommitted, sweep %0d), RING_TAIL %0d",
+               cycle, status, status[5:0], status[23:16], status[14:12], status[11], tail);
+    end
+  endtask
 
   // Stop on the first error or at the watchdog limit
   always @(posedge clk) begin
@@ -318,35 +426,71 @@ module sx_la_tb_top;
     u_host.stop_request = 1;
   endtask
 
-  // Intake rate: LLRs of the intake jobs over the cycles from the first to the
-  // last LLR beat of those jobs taken on the host R channel
+  // Intake rate, measured as in the inline testbench: LLRs of the intake jobs
+  // over the cycles from the first to the last beat of those jobs taken at the
+  // core's LLR input, which the LLR reader drives in place of s_llr. The rate
+  // of the LLR beats taken on the host R channel is reported beside it.
+  longint unsigned core_start[$];
+  longint unsigned core_end[$];
+  longint unsigned core_idle[$];
+  bit core_in_packet;
   bit reported;
 
-  initial reported = 0;
+  initial begin
+    reported = 0;
+    core_in_packet = 0;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      core_in_packet = 0;
+      core_start.delete();
+      core_end.delete();
+      core_idle.delete();
+    end else begin
+      if (u_dut.llr_in.tvalid && u_dut.llr_in.tready) begin
+        if (!core_in_packet) core_start.push_back(cycle);
+        core_in_packet = !u_dut.llr_in.tlast;
+        if (u_dut.llr_in.tlast) core_end.push_back(cycle);
+      end
+      if (intake && core_start.size() > 0 && !u_dut.llr_in.tvalid) core_idle.push_back(cycle);
+    end
+  end
 
   function automatic void report_intake();
     longint unsigned llrs;
     longint unsigned first;
     longint unsigned last;
+    longint unsigned host_first;
+    longint unsigned host_last;
     int timed;
+    int idle;
+    bit epochs_split;
     real rate;
     if (reported) return;
+    epochs_split = 0;
     reported = 1;
-    llrs  = 0;
+    llrs = 0;
     first = 0;
-    last  = 0;
+    last = 0;
+    host_first = 0;
+    host_last = 0;
     timed = 0;
-    foreach (u_host.desc0[job]) begin
+    for (int inst = 0; inst < core_end.size() && inst < u_host.inst_job.size(); inst++) begin
+      int job;
       longint unsigned count;
-      longint unsigned cycles;
-      if (!u_host.llr_start.exists(job)) continue;
-      count  = longint'(u_host.desc1[job][23:0]);
-      cycles = u_host.llr_end[job] - u_host.llr_start[job] + 1;
-      $display("MEASURE intake job %0d: %0d LLRs in %0d cycles, %.2f LLRs per clock", job, count,
-               cycles, real'(count) / real'(cycles));
+      job = u_host.inst_job[inst];
+      count = longint'(u_host.desc1[job][23:0]);
+      $display("MEASURE intake job %0d: %0d LLRs in %0d cycles at the core, %.2f LLRs per clock",
+               job, count, core_end[inst] - core_start[inst] + 1,
+               real'(count) / real'(core_end[inst] - core_start[inst] + 1));
       if (!u_host.intake_jobs.exists(job)) continue;
-      if (timed == 0 || u_host.llr_start[job] < first) first = u_host.llr_start[job];
-      if (u_host.llr_end[job] > last) last = u_host.llr_end[job];
+      if (timed == 0) begin
+        first = core_start[inst];
+        host_first = u_host.llr_start[job];
+      end
+      last = core_end[inst];
+      host_last = u_host.llr_end[job];
       llrs += count;
       timed++;
     end
@@ -356,9 +500,29 @@ module sx_la_tb_top;
                case_label);
       return;
     end
+    idle = 0;
+    foreach (core_idle[i]) if (core_idle[i] >= first && core_idle[i] <= last) idle++;
     rate = real'(llrs) / real'(last - first + 1);
-    $display("MEASURE intake %s: %0d LLRs of %0d jobs in %0d cycles, %.2f LLRs per clock",
-             case_label, llrs, timed, last - first + 1, rate);
+
+    // The intake cases put every job in one epoch, so that no job waits for a commit
+    foreach (u_host.job_epoch[job]) begin
+      if (u_host.job_epoch[job] != u_host.job_epoch[0]) begin
+        $display("MEASURE intake %s: job %0d ran in epoch %0d and job 0 in epoch %0d",
+                 case_label, job, u_host.job_epoch[job], u_host.job_epoch[0]);
+        epochs_split = 1;
+      end
+    end
+    $display(
+        "MEASURE intake %s: %0d LLRs of %0d jobs in %0d cycles at the core, the LLR reader offered nothing in %0d of them",
+        case_label, llrs, timed, last - first + 1, idle);
+    $display("MEASURE host reads %s: the same LLRs in %0d cycles on the host R channel, %.2f LLRs per clock",
+             case_label, host_last - host_first + 1,
+             real'(llrs) / real'(host_last - host_first + 1));
+    if (epochs_split && u_host.enable_when_queued) begin
+      $display("TARGET intake %s MISSED not measured as stated: the jobs ran in several epochs",
+               case_label);
+      return;
+    end
     $display("TARGET intake %s %s %.2f LLRs per clock over %0d LLRs, target 64", case_label,
              rate >= 64.0 ? "MET" : "MISSED", rate, llrs);
   endfunction
@@ -376,6 +540,8 @@ module sx_la_tb_top;
     reset_test = plusarg_int("reset_test", 0) != 0;
     timeout = longint'(plusarg_int("timeout", 2000000));
     rng = rng_seed(seed, 98);
+    read_lane_fault();
+    started = 1;
     $display(
         "sx_la_tb_top: case %s, seed %0d, backpressure %0d%%, read latency %0d, intake %0d, reset test %0d",
         case_dir, seed, backpressure, latency, intake, reset_test);
@@ -387,6 +553,7 @@ module sx_la_tb_top;
     // Load the case and its soft-buffer faults
     u_host.load_case(case_dir);
     u_host.corrupt_result = break_name == "result_data";
+    u_host.lane_fault = fault_group >= 0;
     write_faults = 0;
     foreach (u_host.fault_kind[i]) begin
       if (u_host.fault_kind[i] == "read") u_mem.add_read_fault(u_host.fault_addr[i]);
@@ -397,8 +564,13 @@ module sx_la_tb_top;
     end
 
     // Intake runs: host memory at a fixed latency with no stalls, and only
-    // the soft-buffer write data channel stalled
+    // the soft-buffer write data channel stalled. Every job is queued before
+    // CTRL.ENABLE is set, because descriptors that trickle in at the host read
+    // latency let the core close an epoch early, and a retransmission in the
+    // next epoch then waits for the commit of its first transmission.
     if (intake) begin
+      u_host.produce_whole = 1;
+      u_host.enable_when_queued = plusarg_int("enable_when_queued", 1) != 0;
       u_host.u_mem.configure(latency, 0, plusarg_int("write_latency", 16), 0, 0);
       u_host.u_mem.set_fixed_latency(latency);
       u_mem.configure(latency, 0, plusarg_int("write_latency", 16), 0, 0);
@@ -414,7 +586,13 @@ module sx_la_tb_top;
       end else begin
         $display("[%0d] running %0d jobs", cycle, u_host.desc0.size());
         fork
-          u_host.run();
+          begin
+            fork
+              u_host.run();
+              status_loop(plusarg_int("status_every", 0));
+            join_any
+            disable fork;
+          end
           if (pass == 1) stop_mid_traffic();
         join
       end
@@ -436,6 +614,7 @@ module sx_la_tb_top;
     // Report the measurement first, so that a failing closing check keeps it
     report_intake();
     u_host.closing_checks(u_mem.read_errors + u_mem.write_errors > 0);
+    check_repair();
     if (u_mem.unwritten_beats > 0 && !write_faults)
       note_error($sformatf("%0d soft-buffer beats read that were never written",
                            u_mem.unwritten_beats));
