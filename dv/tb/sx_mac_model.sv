@@ -11,7 +11,6 @@ module sx_mac_model #(
           sx_axis_if.sink     res
 );
   import sx_tb_pkg::*;
-  import sx_tb_case_pkg::*;
 
   localparam int STATE_QUEUED = 1;
 
@@ -225,30 +224,170 @@ module sx_mac_model #(
 
   // Case loading
 
+  function automatic int open_case_file(string dir, string name, bit required);
+    int fd;
+    fd = $fopen({dir, "/", name}, "r");
+    if (fd == 0 && required) note_error($sformatf("cannot open %s/%s", dir, name));
+    return fd;
+  endfunction
+
+  function automatic bit skip_line(string line);
+    if (line.len() == 0) return 1;
+    if (line[0] == "#" || line[0] == "\n" || line[0] == "\r") return 1;
+    return 0;
+  endfunction
+
+  function automatic string trim(string line);
+    int last;
+    last = line.len() - 1;
+    while (last >= 0 && (line[last] == "\n" || line[last] == "\r" || line[last] == " ")) last--;
+    return line.substr(0, last);
+  endfunction
+
+  function automatic void load_beats(string dir, string name, int digits, bit wide);
+    int fd;
+    int number;
+    int first;
+    string line;
+    fd = open_case_file(dir, name, 1);
+    if (fd == 0) return;
+    number = 0;
+    first  = 0;
+    forever begin
+      int last;
+      int fields;
+      int digits_read;
+      string hex;
+      logic [LLR_BUS_W-1:0] value;
+      if ($fgets(line, fd) == 0) break;
+      number++;
+      if (skip_line(line)) continue;
+      fields = $sscanf(line, "%d %s", last, hex);
+      digits_read = $sscanf(hex, "%h", value);
+      if (fields != 2 || hex.len() != digits || last > 1 || digits_read != 1) begin
+        note_error($sformatf("%s line %0d not parsed: %s", name, number, trim(line)));
+        continue;
+      end
+      if (wide) begin
+        llr_data.push_back(value);
+        llr_last.push_back(last[0]);
+        if (last[0]) begin
+          llr_first.push_back(first);
+          llr_beats.push_back(llr_data.size() - first);
+          first = llr_data.size();
+        end
+      end else begin
+        exp_data.push_back(value[RES_W-1:0]);
+        exp_last.push_back(last[0]);
+        if (last[0]) begin
+          exp_first.push_back(first);
+          exp_beats.push_back(exp_data.size() - first);
+          first = exp_data.size();
+        end
+      end
+    end
+    $fclose(fd);
+    if ((wide ? llr_data.size() : exp_data.size()) != first)
+      note_error($sformatf("%s ends inside a packet", name));
+  endfunction
+
   function automatic void load_case(string dir);
     int fd;
+    int number;
     string line;
-    case_beat_t wide_data[$];
+    config_addr.delete();
+    config_data.delete();
+    desc0.delete();
+    desc1.delete();
+    desc2.delete();
+    desc3.delete();
+    llr_data.delete();
+    llr_last.delete();
+    llr_first.delete();
+    llr_beats.delete();
+    exp_data.delete();
+    exp_last.delete();
+    exp_first.delete();
+    exp_beats.delete();
+    fault_kind.delete();
+    fault_addr.delete();
     circulants.delete();
     iterations.delete();
     cb_circulants.delete();
     points.delete();
     intake_jobs.delete();
 
-    // Register writes, descriptors, packets in and out, and memory faults
-    read_config(dir, config_addr, config_data);
-    read_jobs(dir, desc0, desc1, desc2, desc3);
-    read_beats(dir, "llr.hex", LLR_BUS_W / 4, llr_data, llr_last, llr_first, llr_beats);
-    read_beats(dir, "expected.hex", RES_W / 4, wide_data, exp_last, exp_first, exp_beats);
-    exp_data.delete();
-    foreach (wide_data[i]) exp_data.push_back(wide_data[i][RES_W-1:0]);
+    // Register writes
+    fd = open_case_file(dir, "config.txt", 1);
+    number = 0;
+    forever begin
+      logic [31:0] addr;
+      logic [31:0] data;
+      int fields;
+      if (fd == 0 || $fgets(line, fd) == 0) break;
+      number++;
+      if (skip_line(line)) continue;
+      fields = $sscanf(line, "%h %h", addr, data);
+      if (fields != 2) begin
+        note_error($sformatf("config.txt line %0d not parsed: %s", number, trim(line)));
+        continue;
+      end
+      config_addr.push_back(addr[11:0]);
+      config_data.push_back(data);
+    end
+    if (fd != 0) $fclose(fd);
+
+    // Job descriptors
+    fd = open_case_file(dir, "jobs.txt", 1);
+    number = 0;
+    forever begin
+      logic [31:0] word[4];
+      int fields;
+      if (fd == 0 || $fgets(line, fd) == 0) break;
+      number++;
+      if (skip_line(line)) continue;
+      fields = $sscanf(line, "%h %h %h %h", word[0], word[1], word[2], word[3]);
+      if (fields != 4) begin
+        note_error($sformatf("jobs.txt line %0d not parsed: %s", number, trim(line)));
+        continue;
+      end
+      desc0.push_back(word[0]);
+      desc1.push_back(word[1]);
+      desc2.push_back(word[2]);
+      desc3.push_back(word[3]);
+    end
+    if (fd != 0) $fclose(fd);
+
+    // Packets in and out
+    load_beats(dir, "llr.hex", LLR_BUS_W / 4, 1);
+    load_beats(dir, "expected.hex", RES_W / 4, 0);
     if (llr_first.size() != desc0.size())
       note_error($sformatf("llr.hex holds %0d packets for %0d jobs", llr_first.size(), desc0.size()
                  ));
     if (exp_first.size() != desc0.size())
       note_error($sformatf(
                  "expected.hex holds %0d packets for %0d jobs", exp_first.size(), desc0.size()));
-    read_faults(dir, fault_kind, fault_addr);
+
+    // Memory faults
+    fd = open_case_file(dir, "faults.txt", 0);
+    number = 0;
+    forever begin
+      string kind;
+      string what;
+      logic [39:0] addr;
+      int fields;
+      if (fd == 0 || $fgets(line, fd) == 0) break;
+      number++;
+      if (skip_line(line)) continue;
+      fields = $sscanf(line, "%s %h %s", kind, addr, what);
+      if (fields != 3 || what != "slverr" || (kind != "read" && kind != "write")) begin
+        note_error($sformatf("faults.txt line %0d not parsed: %s", number, trim(line)));
+        continue;
+      end
+      fault_kind.push_back(kind);
+      fault_addr.push_back(addr);
+    end
+    if (fd != 0) $fclose(fd);
 
     // Circulant counts, measured points and intake jobs
     fd = open_case_file(dir, "meta.txt", 0);
