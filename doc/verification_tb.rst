@@ -633,13 +633,19 @@ same reference model, and adds one file with the ring settings of each case.
    * - ``sx_la_tb_top``
      - ``dv/tb/sx_la_tb_top.sv``
      - Clock, reset, the models, the watchdog, the register checks, the reset
-       passes, the intake measurement and the closing line
+       passes, the forced lane fault, the intake measurement and the closing
+       line
    * - ``sx_la_host_model``
      - ``dv/tb/sx_la_host_model.sv``
      - Host driver and host memory. It loads a case, places the LLR packets
        and result buffers, writes descriptors and RING_HEAD, takes completion
        entries, compares every result buffer and entry, and watches the
        order of the host traffic.
+   * - ``sx_tb_case_pkg``
+     - ``dv/tb/sx_tb_case_pkg.sv``
+     - Readers of the case files (``config.txt``, ``jobs.txt``,
+       ``faults.txt`` and the beat files), written so that the inline MAC
+       model can use them too
    * - ``sx_axi_mem_bfm``
      - ``dv/tb/sx_axi_mem_bfm.sv``
      - Two instances: the soft buffer, as in the inline testbench, and the
@@ -665,7 +671,9 @@ Run ``make test-lookaside-top``. It builds the testbench in
 The plusargs are those of ``sx_tb_top`` except ``+measure`` and
 ``+sweep_kick``. ``+break`` takes ``host_aw_drop`` or ``result_data`` (see
 below), and ``+junk=0`` writes zeros instead of random values into the
-ignored descriptor fields.
+ignored descriptor fields. ``+ring_log2=N`` and ``+cpl_log2=N`` replace the
+ring sizes of every case of the run, and ``+status_every=N`` prints STATUS
+and RING_TAIL every N cycles.
 
 Host memory
 ~~~~~~~~~~~
@@ -717,20 +725,48 @@ into the ring as far as RING_TAIL allows, a random number at a time, and
 advances RING_HEAD. It polls CPL_HEAD, takes every new entry in order and
 writes CPL_TAIL.
 
-A result entry names the next job in ring order. Its tag must match, it must
-equal the expected trailer with the truncation and write-error flags, the
-tag and kind 1 in word 7, and the result buffer must hold the expected packet
-beat for beat up to floor(size / 32) beats. The handle and epoch fields are
-masked as in the inline comparison, and the handle is checked against the
-job's queue position. No byte around the written beats may change. A
-decoded result waits for the commit entry of its epoch. Other outcomes are
-final at once. An abort entry fails the run, because no lane fault is forced.
+A result entry names the job of the next ring entry. Its tag must match, it
+must equal the expected trailer with the truncation and write-error flags,
+the tag and kind 1 in word 7, and the result buffer must hold the expected
+packet beat for beat up to floor(size / 32) beats. The handle and epoch
+fields are masked as in the inline comparison, and the handle is checked
+against the job's queue position. No byte around the written beats may
+change. A decoded result waits for the commit entry of its epoch. Other
+outcomes are final at once.
+
+An abort entry fails the run unless the run forces a lane fault. With a lane
+fault, decoded results are compared only at their commit. On an abort entry
+the host checks its reserved bits, drops the waiting results of the aborted
+epochs (a waiting result of any other epoch fails the run), stops writing
+descriptors and expects every ring entry written so far without a result to
+come back cancelled (outcome 2, with C, the iteration count, CB_OK and TB_OK
+zero). It then reads JOB_STATUS of each dropped job (STATE 5, aborted),
+STATUS (ABORT_PENDING set) and SWEEP_COUNT (a failing sweep counted), waits
+until RING_TAIL reaches RING_HEAD, writes CTRL.ABORT_ACK, checks that
+ABORT_PENDING clears, and writes the dropped and cancelled jobs again in
+their original order ahead of the jobs not yet written. The first decoded
+result after the abort must run in the epoch after the newest aborted one.
+At the end the testbench reads FAILED_GROUPS and STATUS.MODE and compares
+them with ``+expect_failed`` and ``+expect_mode``, and counts the abort
+entries against ``+expect_aborts``.
+
+The fault is ``+lane_fault=GROUP,LANE,BIT,VALUE,COMMITS,DELAY``. The
+testbench forces bit BIT of the node-processor result of lane LANE (0 or 9)
+of physical group GROUP to VALUE, DELAY cycles after the host has taken
+COMMITS commit entries and the first LLR beat has been read, and holds it for
+the rest of the run. Waiting for the first LLR beat keeps an idle-time sweep
+from finding the fault before any job has started, which would repair the
+group with no abort. It uses the
+same net as the ``np_result`` faults of ``dv/tb/sx_fault_inject.sv``.
 
 The host model also checks the traffic: descriptors are read in ring order
 and never past RING_HEAD, LLR packets are read in queue order, each burst
-continuing its packet, and every completion entry goes to the next slot and
+continuing its packet, the packet of every queued job is read whole, also
+after a read error, and every completion entry goes to the next slot and
 never into a full ring. The closing checks read RING_TAIL, CPL_HEAD, STATUS
-and IRQ_STATUS, including DESC_ERROR and COMPLETION.
+and IRQ_STATUS, including ABORT, DESC_ERROR and COMPLETION, and after a
+descriptor error JOB_HANDLE, which must name the job before the failing
+descriptor.
 
 Suites
 ~~~~~~
@@ -755,11 +791,16 @@ Suites
    * - ``host_errors``
      - ``desc_error`` (SLVERR on descriptor 3 of 6), ``llr_error`` (SLVERR on
        beat 5 of job 1 and on the last beat of job 3), ``llr_error_first``
-       (SLVERR on beat 0 of job 0 and beat 1 of job 2), ``result_error``
-       (SLVERR on result beat 2 of job 1) and ``completion_error`` (SLVERR on
-       completion slots 2 and 3, which share a 64-byte beat)
+       (SLVERR on beat 0 of job 0 and beat 1 of job 2), ``sb_read_error``
+       (SLVERR on a soft-buffer read of burst 4 of code block 1 of a
+       retransmission), ``result_error`` (SLVERR on result beat 2 of job 1)
+       and ``completion_error`` (SLVERR on completion slots 2 and 3, which
+       share a 64-byte beat)
    * - ``intake``
      - The inline intake cases
+   * - ``lane_fault``, ``lane_fault_retx``
+     - The jobs of the inline fault cases ``zc384`` and ``harq_chain``, for
+       a lane fault given by the plusargs
 
 The expected results of the host error cases come from the model run on what
 the block is specified to pass on: a failing LLR beat ends the packet as
@@ -774,7 +815,9 @@ host side.
 Besides the suites above, ``dv/tb/lookaside_tests.txt`` runs the ``rings``
 suite with 60 % stalls and a read latency of 50 (``stress``), the ``smoke``
 suite with a latency of one cycle (``fast``), the reset passes on the first
-case of ``smoke``, ``rings`` and ``host_errors``, and two negative runs. In
+case of ``smoke``, ``rings`` and ``host_errors``, a stuck bit on lane 9 of
+group 5 from the first LLR beat on (``lane_fault/spare``, which the first
+sweep finds and the spare replaces), and two negative runs. In
 ``neg_aw_hold`` the testbench drops ``m_host_awvalid`` for one cycle, which
 ``a_host_aw_hold`` must catch, and in ``neg_result_data`` it changes one bit
 of the first result buffer in host memory, which the comparison must catch.
@@ -788,15 +831,31 @@ the whole case. Every pass begins with an APB read in the block's first
 cycle, with the readies of both memories high.
 
 The intake runs (``+intake=1``) set the host memory to exactly 200 cycles of
-latency with no stalls and no R gaps, stall only the soft-buffer W channel
-(0 % and 20 %), and time the intake jobs from their first to their last LLR
-beat taken on the host R channel.
+latency with no stalls and no R gaps and stall only the soft-buffer W channel
+(0 % and 20 %). As in the inline testbench, they time the intake jobs from
+their first to their last LLR beat taken at the core's LLR input, which the
+LLR reader drives in place of ``s_llr``, and count the cycles in that window
+in which the reader offered no beat. The same LLRs' span on the host R
+channel is reported beside it. The host writes every descriptor of the case
+and waits until all jobs are queued before it sets CTRL.ENABLE, so the jobs
+start back to back as the inline MAC pushes them. With CTRL.ENABLE set from
+the start, the block reads eight descriptors ahead and then one at a time,
+each at the host read latency, so the core finds its queue empty after the
+ninth job and closes the epoch, and the first retransmission of the next
+epoch waits at the head of the queue for the commit of its first
+transmission. A run whose jobs span several epochs reports its intake as not
+measured as stated. ``+enable_when_queued=0`` sets CTRL.ENABLE from the
+start, which ``make test-lookaside-top-long`` runs.
 
 Of the ``bg1``, ``bg2`` and ``harq_errors`` suites, ``make
 test-lookaside-top`` runs only the first case (``back_to_back`` and
 ``harq_mismatch``), to keep the target near six minutes.
 ``make test-lookaside-top-long`` runs all 23 cases of these suites, outside
-CI, from ``dv/tb/lookaside_long_tests.txt``.
+CI, from ``dv/tb/lookaside_long_tests.txt``, and again the ``smoke``,
+``bg2`` and ``bg1`` suites with small rings (two entries each, eight and
+four, and 16 and eight), the intake cases with CTRL.ENABLE set from the
+start, and a lane fault forced 300 cycles after the first commit of the
+``harq_chain`` jobs.
 
 Lookaside results
 ~~~~~~~~~~~~~~~~~

@@ -195,7 +195,9 @@ module sx_la_tb_top;
 
   // Lane fault: a node-processor result bit stuck from the testbench,
   // +lane_fault=GROUP,LANE,BIT,VALUE,COMMITS,DELAY with LANE 0 or 9, forced
-  // DELAY cycles after the host has taken COMMITS commit entries
+  // DELAY cycles after the host has taken COMMITS commit entries. The fault
+  // also waits for the first LLR beat read, because an idle-time sweep that
+  // finds it before any job starts repairs the group with no abort.
   string lane_fault_text;
   int fault_group;
   int fault_lane;
@@ -235,7 +237,7 @@ module sx_la_tb_top;
   always @(posedge clk) begin
     fire <= 0;
     if (rst_n && started && fault_group >= 0 && !fault_fired) begin
-      if (!fault_armed && u_host.commits >= fault_commits) begin
+      if (!fault_armed && u_host.commits >= fault_commits && u_host.llr_beats_read > 0) begin
         fault_armed = 1;
         fault_due = cycle + longint'(fault_delay);
       end
@@ -289,7 +291,7 @@ module sx_la_tb_top;
     logic [31:0] status;
     logic [31:0] tail;
     bit error;
-    if (period <= 0) return;
+    if (period <= 0) forever @(posedge clk);
     forever begin
       repeat (period) @(posedge clk);
       u_host.u_apb.read(REG_STATUS, status, error);
