@@ -584,12 +584,14 @@ module sx_la_host_model #(
   endfunction
 
   // Compare a result buffer and its completion entry with the expected packet
-  function automatic void check_result(int job, res_beat_t entry);
+  function automatic void check_result(int inst, res_beat_t entry);
+    int job;
     res_beat_t expected;
     res_beat_t mask;
     int keep;
     addr_t start;
     addr_t after;
+    job = inst_job[inst];
     expected = expected_entry(job);
     mask = '1;
     mask[TRAILER_EPOCH_LSB+:8] = '0;
@@ -636,9 +638,9 @@ module sx_la_host_model #(
                              expected & mask, got & mask));
         return;
       end
-      if (b == 0 && got[12:8] != 5'(job))
+      if (b == 0 && got[12:8] != 5'(inst))
         note_error($sformatf("job %0d result carries handle %0d, queued as %0d", job, got[12:8],
-                             job % JOBS));
+                             inst % JOBS));
     end
 
     // No byte written around the buffer's written beats
@@ -836,7 +838,7 @@ module sx_la_host_model #(
           first_after_abort = 0;
 
           // A decoded result of an epoch that may still abort is compared at its commit
-          if (!lane_fault) check_result(job, entry);
+          if (!lane_fault) check_result(inst, entry);
           waiting_inst.push_back(inst);
           waiting_epoch.push_back(result_epoch);
           waiting_entry.push_back(entry);
@@ -844,7 +846,7 @@ module sx_la_host_model #(
             note_error($sformatf("job %0d result in epoch %0d after its commit", job,
                                  last_commit));
         end else begin
-          check_result(job, entry);
+          check_result(inst, entry);
           if (outcome == OUTCOME_REJECTED) rejects++;
           release_job(job, -1);
         end
@@ -864,7 +866,7 @@ module sx_la_host_model #(
         foreach (waiting_inst[i]) begin
           if (waiting_epoch[i] == epoch || (!found && lost_unresolved > 0)) begin
             // An older epoch released here had its commit entry lost
-            if (lane_fault) check_result(inst_job[waiting_inst[i]], waiting_entry[i]);
+            if (lane_fault) check_result(waiting_inst[i], waiting_entry[i]);
             release_job(inst_job[waiting_inst[i]], waiting_epoch[i]);
             if (waiting_epoch[i] == epoch) found = 1;
             else older_released = 1;
