@@ -860,49 +860,61 @@ start, and a lane fault forced 300 cycles after the first commit of the
 Lookaside results
 ~~~~~~~~~~~~~~~~~
 
-On a machine at a load average of 25 to 50, the build took 10 to 13 minutes,
-and with the build kept ``make test-lookaside-top`` took 2 minutes 47 seconds
-to 3 minutes 17 seconds for its 33 runs on two workers, case generation
-included, and ``make test-lookaside-top-long`` 2 minutes 55 seconds to
-8 minutes 11 seconds for its 23 runs. The target's
-time on an idle machine, build included, has not been measured, so the
-budget of about six minutes is not shown to hold. Every functional run passed
-in both targets, the two negative runs failed as intended, and the four
-intake points below failed.
+On a machine at a load average of 25 to 80 the build took 12 minutes, and
+with the build kept ``make test-lookaside-top`` took 3 minutes 32 seconds
+for its 35 runs on two workers at a load average of about 20, case generation
+included. The target's time on an idle machine, build included, has not been
+measured, so the budget of about six minutes is not shown to hold. Every
+functional run passed, the two negative runs failed as intended, and the
+four intake points below failed.
 
-.. list-table:: Intake rate from host memory (``make test-lookaside-top``)
+.. list-table:: Intake rate at the core's LLR input (``make test-lookaside-top``)
    :header-rows: 1
 
    * - Case
      - Soft-buffer W stalls
      - LLRs a clock
+     - Reader idle cycles
      - Target
    * - ``intake/new_data``
      - 0 %
-     - 63.90
+     - 63.74
+     - 12 of 14,218
      - 64
    * - ``intake/new_data``
      - 20 %
-     - 63.90
+     - 63.76
+     - 8 of 14,214
      - 64
    * - ``intake/retransmission``
      - 0 %
-     - 60.61
+     - 63.79
+     - 0 of 14,208
      - 64
    * - ``intake/retransmission``
      - 20 %
-     - 60.63
+     - 63.79
+     - 0 of 14,208
      - 64
 
-Every point misses the target and is listed in ``dv/known_issues.txt``. In
-the new-data case jobs 0 and 1 take one LLR beat a cycle (63.98, because the
-last beat of each packet is partial) and job 2 loses 8 cycles. In the
-retransmission case the first rv2 job takes 2,725 cycles for 2,361 beats,
-close to the 60.6 that the inline top reaches on the same case.
+Every point misses the target and is listed in ``dv/known_issues.txt``. The
+retransmission case reaches the inline top's 63.79, and new data is within
+0.02 of the inline top's 63.73. On the host R channel the new-data LLRs take
+14,186 cycles (63.89). Before the jobs were queued ahead of CTRL.ENABLE, the
+retransmission case reached 38.51 on the host R channel, because job 9, the
+rv 2 retransmission on slot 3, ran in epoch 1 and its packet took 11,691
+cycles while it waited for the commit of epoch 0.
 
-The testbench does not force a lane fault, so no abort entry and no
-resubmission through the ring is run. A RING_HEAD more than the ring size
-ahead, a ring resized while not empty, and DECERR responses are not tested.
+In ``lane_fault/spare`` the fault was forced at cycle 547, a sweep failed,
+and the abort entry at cycle 6,050 named epochs 0 to 2. The five decoded
+results were dropped, JOB_STATUS showed them aborted, job 5 came back
+cancelled, and after ABORT_ACK all six jobs decoded to the expected results
+with group 5 in FAILED_GROUPS and the array at full width.
+
+Only a stuck node-processor result bit is forced at the top level of the
+lookaside variant, and no half-width or array-failed run is made there. A
+RING_HEAD more than the ring size ahead, a ring resized while not empty, and
+DECERR responses are not tested.
 The ``SPEC_RULES`` parameter of ``sx_port_chk`` turns off the burst-form
 checks of ``m_sb`` together with the inline APB timing rule, so the form of
 soft-buffer bursts is not checked in this testbench.
