@@ -900,16 +900,28 @@ four intake points below failed.
 Every point misses the target and is listed in ``dv/known_issues.txt``. The
 retransmission case reaches the inline top's 63.79, and new data is within
 0.02 of the inline top's 63.73. On the host R channel the new-data LLRs take
-14,186 cycles (63.89). Before the jobs were queued ahead of CTRL.ENABLE, the
-retransmission case reached 38.51 on the host R channel, because job 9, the
-rv 2 retransmission on slot 3, ran in epoch 1 and its packet took 11,691
-cycles while it waited for the commit of epoch 0.
+14,186 cycles (63.89). With CTRL.ENABLE set from the start
+(``make test-lookaside-top-long``, ``intake/stream``), the block read
+descriptors 0 to 7 in two bursts at cycle 61 and descriptors 8 to 11 one at
+a time from cycle 279, 15 cycles apart. Jobs 0 to 8 ran in epoch 0 although
+EPOCH_JOBS is 12, and job 9, the rv 2 retransmission on slot 3, ran in
+epoch 1 and reached the core only after epoch 0 committed, so the six
+retransmissions took 23,531 cycles (38.51). New data is not affected
+(63.74). This was the cause of the earlier figure of 38.51.
 
 In ``lane_fault/spare`` the fault was forced at cycle 547, a sweep failed,
 and the abort entry at cycle 6,050 named epochs 0 to 2. The five decoded
 results were dropped, JOB_STATUS showed them aborted, job 5 came back
 cancelled, and after ABORT_ACK all six jobs decoded to the expected results
 with group 5 in FAILED_GROUPS and the array at full width.
+
+In ``lane_fault_retx/retx_fault`` (``make test-lookaside-top-long``) the
+fault was forced 300 cycles after the first commit, epoch 1 was aborted with
+the retransmission it held, the three queued jobs came back cancelled, and
+after ABORT_ACK the four jobs decoded to the expected results with group 6
+in FAILED_GROUPS. ``make test-lookaside-top-long`` took 7 minutes 55 seconds
+for its 47 runs with the build kept. Every functional run passed, and both
+``intake/stream`` points failed.
 
 Only a stuck node-processor result bit is forced at the top level of the
 lookaside variant, and no half-width or array-failed run is made there. A
