@@ -137,6 +137,9 @@ module sx_la_host_model #(
   int resend[$];
   int aborted_inst[$];
   bit cancel_expected[int];
+
+  // Ring entries whose JOB_STATUS word 0 is read after their result entry
+  int status_inst[$];
   int last_commit;
   bit saw_result;
   bit saw_commit;
@@ -240,6 +243,7 @@ module sx_la_host_model #(
     resend.delete();
     aborted_inst.delete();
     cancel_expected.delete();
+    status_inst.delete();
     last_commit = -1;
     saw_result = 0;
     saw_commit = 0;
@@ -757,6 +761,28 @@ module sx_la_host_model #(
     produce_hold = 0;
   endtask
 
+  // JOB_STATUS word 0 of the jobs of an LLR fault case: a decoded job whose
+  // packet met a read error shows the LLR read error (bit 21) and the short
+  // packet (bit 16), and every other job shows no LLR read error
+  task automatic check_llr_status();
+    while (status_inst.size() > 0) begin
+      logic [31:0] value;
+      int inst;
+      int job;
+      bit decoded;
+      inst = status_inst.pop_front();
+      job = inst_job[inst];
+      if (inst_job.size() - inst > JOBS) continue;
+      reg_read(REG_JOB_STATUS + 12'(32 * (inst % JOBS)), value);
+      decoded = int'(value[2:0]) inside {2, 3, 4, 5};
+      if (llr_faulted(job) && decoded && (!value[21] || !value[16]))
+        note_error($sformatf("job %0d with an LLR read error: JOB_STATUS word 0 0x%h, expected bits 21 and 16 set",
+                             job, value));
+      if ((!llr_faulted(job) || !decoded) && value[21])
+        note_error($sformatf("job %0d: JOB_STATUS word 0 0x%h shows an LLR read error", job, value));
+    end
+  endtask
+
   // Handle one completion entry
   function automatic void take_entry(res_beat_t entry);
     int kind;
@@ -801,6 +827,7 @@ module sx_la_host_model #(
         job = inst_job[inst];
         outcome = int'(entry[1:0]);
         job_epoch[job] = int'(entry[TRAILER_EPOCH_LSB+:8]);
+        if (llr_fault_job.size() > 0) status_inst.push_back(inst);
         $display("[%0d] result entry of job %0d, outcome %0d, epoch %0d", now, job, outcome,
                  entry[TRAILER_EPOCH_LSB+:8]);
         if (lost_flag_pending && entry[FLAG_WRITE_ERROR] && !result_write_fault.exists(job)) begin
@@ -920,6 +947,7 @@ module sx_la_host_model #(
       end
       cpl_tail_count += pending;
       reg_write(REG_CPL_TAIL, 32'(cpl_tail_count % modulus), 0);
+      check_llr_status();
       if (abort_pending) acknowledge_abort();
       if (released == expected_jobs() && waiting_inst.size() == 0 && submit.size() == 0)
         finished = 1;
