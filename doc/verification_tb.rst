@@ -766,7 +766,10 @@ after a read error, and every completion entry goes to the next slot and
 never into a full ring. The closing checks read RING_TAIL, CPL_HEAD, STATUS
 and IRQ_STATUS, including ABORT, DESC_ERROR and COMPLETION, and after a
 descriptor error JOB_HANDLE, which must name the job before the failing
-descriptor.
+descriptor. In the LLR error cases the host reads JOB_STATUS word 0 of each
+job after taking its result entry. A decoded job whose packet met a read
+error must show the LLR read error (bit 21) and the short packet (bit 16),
+and no other job may show bit 21.
 
 Suites
 ~~~~~~
