@@ -922,7 +922,7 @@ In ``lane_fault_retx/retx_fault`` (``make test-lookaside-top-long``) the
 fault was forced 300 cycles after the first commit, epoch 1 was aborted with
 the retransmission it held, the three queued jobs came back cancelled, and
 after ABORT_ACK the four jobs decoded to the expected results with group 6
-in FAILED_GROUPS. ``make test-lookaside-top-long`` took 7 minutes 55 seconds
+in FAILED_GROUPS. ``make test-lookaside-top-long`` took 4 minutes 43 seconds to 7 minutes 55 seconds
 for its 45 runs with the build kept. Every functional run passed, and both
 ``intake/stream`` points failed.
 
