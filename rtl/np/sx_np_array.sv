@@ -40,10 +40,17 @@ module sx_np_array
   logic                                           test_beat;
   np_op_e                                         test_op;
   logic      [         GROUP_W-1:0]               test_group;
-  logic      [        OFFSET_W-1:0]               test_offset;
-  logic                                           test_column;
   logic                                           test_write;
-  logic      [         INDEX_W-1:0]               test_index;
+  logic      [         INDEX_W-1:0]               test_index_q;
+  logic                                           test_hold;
+  logic                                           early_beat;
+  np_op_e                                         early_op;
+  logic      [         GROUP_W-1:0]               early_group;
+  logic                                           early_column;
+  logic                                           run_next;
+  np_op_e                                         run_op_next;
+  logic      [         INDEX_W-1:0]               run_index_next;
+  logic      [         INDEX_W-1:0]               test_index_next;
   logic                                           run_q;
   np_op_e                                         run_op_q;
   logic      [         INDEX_W-1:0]               run_index_q;
@@ -51,15 +58,15 @@ module sx_np_array
   logic      [                 1:0]               response_delay_q;
   logic      [                 1:0][ GROUP_W-1:0] response_group_q;
 
-  // Arrival controls
-  logic                                           a_valid;
-  logic                                           a_first;
-  logic                                           a_iter0;
-  logic      [         INDEX_W-1:0]               a_index;
+  // Arrival controls, a cycle ahead for the group registers
+  logic                                           next_valid;
+  logic                                           next_fresh;
+  logic                                           next_iter0;
+  logic      [        OFFSET_W-1:0]               next_offset;
+  logic      [          GROUPS-1:0]               next_enable;
+  flight_t                                        next_store_slot;
   flight_t                                        a_slot;
-  logic      [        OFFSET_W-1:0]               a_offset;
   result_e                                        a_result;
-  logic      [          GROUPS-1:0]               a_enable;
   logic                                           check_read;
   logic                                           sign_read;
 
@@ -112,7 +119,6 @@ module sx_np_array
   // Lane connections
   post_t                                          lane_column          [           LANES];
   check_t                                         lane_stored          [           LANES];
-  logic      [           LANES-1:0]               lane_sign_old;
   q_word_t                                        lane_q_word          [           LANES];
   q_word_t                                        lane_q_ram           [           LANES];
   logic      [           LANES-1:0]               lane_q_sign;
@@ -181,59 +187,83 @@ module sx_np_array
     offset_delay_q <= {offset_delay_q[TEST_DELAY-2:0], test.rotate[SHIFT_W-1:OFFSET_LOW]};
   end
 
-  assign test_beat   = valid_delay_q[TEST_DELAY-1];
-  assign test_op     = np_op_e'(op_delay_q[TEST_DELAY-1]);
-  assign test_group  = group_delay_q[TEST_DELAY-1];
-  assign test_offset = offset_delay_q[TEST_DELAY-1];
-  assign test_column = test_beat && (test_op == NP_FIRST || test_op == NP_NEXT);
-  assign test_write  = test_beat && test_op == NP_WRITE;
+  assign test_beat    = valid_delay_q[TEST_DELAY-1];
+  assign test_op      = np_op_e'(op_delay_q[TEST_DELAY-1]);
+  assign test_group   = group_delay_q[TEST_DELAY-1];
+  assign test_write   = test_beat && test_op == NP_WRITE;
 
-  // Number the beats of a run of one operation as the edges of a layer
-  assign test_index  = (run_q && test_op == run_op_q) ? run_index_q + 1'b1 : '0;
+  // Look at each beat a stage before it reaches the lanes
+  assign early_beat   = valid_delay_q[TEST_DELAY-2];
+  assign early_op     = np_op_e'(op_delay_q[TEST_DELAY-2]);
+  assign early_group  = group_delay_q[TEST_DELAY-2];
+  assign early_column = early_beat && (early_op == NP_FIRST || early_op == NP_NEXT);
+
+  // Hold the test path selected while a test runs and its beats drain
+  assign test_hold    = test.active || (|valid_delay_q);
+
+  // Number the beats of a run of one operation as the edges of a layer. The
+  // number is formed from the run state a cycle ahead and registered, so
+  // that the groups see it straight from a register.
+  always_comb begin
+    run_next       = run_q;
+    run_op_next    = run_op_q;
+    run_index_next = run_index_q;
+    if (!rst_n || !test.active) begin
+      run_next       = 1'b0;
+      run_op_next    = NP_PASS;
+      run_index_next = '0;
+    end else if (test_beat) begin
+      run_next       = 1'b1;
+      run_op_next    = test_op;
+      run_index_next = test_index_q;
+    end
+    test_index_next = (run_next && early_op == run_op_next) ? run_index_next + 1'b1 : '0;
+  end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || !test.active) begin
-      run_q       <= 1'b0;
-      run_op_q    <= NP_PASS;
-      run_index_q <= '0;
+    if (!rst_n) begin
       own_state_q <= 1'b0;
     end else begin
-      own_state_q <= 1'b1;
-      if (test_beat) begin
-        run_q       <= 1'b1;
-        run_op_q    <= test_op;
-        run_index_q <= test_index;
-      end
+      own_state_q <= test.active;
     end
   end
 
-  // Merge phase 1 operations and test columns
+  always_ff @(posedge clk) begin
+    run_q        <= run_next;
+    run_op_q     <= run_op_next;
+    run_index_q  <= run_index_next;
+    test_index_q <= test_index_next;
+  end
+
+  // Merge phase 1 operations and test columns a cycle ahead. The sequencer's
+  // next fields become its phase 1 fields in the following cycle.
   always_comb begin
-    if (np.p1_valid) begin
-      a_valid  = 1'b1;
-      a_first  = np.p1_first;
-      a_iter0  = np.p1_iter0;
-      a_index  = np.p1_index;
-      a_slot   = np.p1_slot;
-      a_offset = np.offset;
+    if (np.p1_next_valid) begin
+      next_valid = 1'b1;
+      next_fresh = np.p1_next_first;
+      next_iter0 = np.p1_next_iter0;
     end else begin
-      a_valid  = test_column;
-      a_first  = (test_index == '0);
-      a_iter0  = (test_op == NP_FIRST);
-      a_index  = test_index;
-      a_slot   = '0;
-      a_offset = test_offset;
+      next_valid = early_column;
+      next_fresh = early_column && test_index_next == '0;
+      next_iter0 = (early_op == NP_FIRST);
     end
 
+    // Take the offset by mode, which holds for a code block or a group test
+    next_offset = test_hold ? offset_delay_q[TEST_DELAY-2] : np.offset;
+
+    for (int q = 0; q < GROUPS; q++) begin
+      next_enable[q] = np.p1_next_valid || (early_group == GROUP_W'(q));
+    end
+  end
+
+  assign a_slot = np.p1_valid ? np.p1_slot : '0;
+
+  always_comb begin
     a_result = RESULT_WRITE;
     if (test_beat && test_op == NP_PASS) begin
       a_result = RESULT_PASS;
-    end else if (test_column) begin
+    end else if (test_beat && (test_op == NP_FIRST || test_op == NP_NEXT)) begin
       a_result = RESULT_COLUMN;
-    end
-
-    for (int q = 0; q < GROUPS; q++) begin
-      a_enable[q] = np.p1_valid || (test_group == GROUP_W'(q));
     end
   end
 
@@ -277,7 +307,7 @@ module sx_np_array
       c_source = Q_LAST;
     end
     c_follow = np.p2_valid && np.p1_valid && !np.p1_first && np.p1_slot == np.p2_slot;
-    c_index  = np.p2_valid ? np.p2_index : test_index;
+    c_index  = np.p2_valid ? np.p2_index : test_index_q;
     c_slot   = np.p2_valid ? np.p2_slot : '0;
   end
 
@@ -346,6 +376,14 @@ module sx_np_array
   assign store_write   = store_pending_q || (store_request && !check_read);
   assign store_slot    = store_pending_q ? store_pending_slot_q : write_slot_q;
 
+  // Form the store slot of the next cycle for the group registers
+  always_comb begin
+    next_store_slot = np.p2_slot;
+    if ((store_request || store_pending_q) && check_read) begin
+      next_store_slot = store_request ? write_slot_q : store_pending_slot_q;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       store_pending_q <= 1'b0;
@@ -404,10 +442,9 @@ module sx_np_array
   // Spread the RAM words over the lanes
   always_comb begin
     for (int p = 0; p < LANES; p++) begin
-      lane_column[p]   = lanes.data[p];
-      lane_stored[p]   = check_t'(check_rd_data[p]);
-      lane_sign_old[p] = np.p1_valid && sign_rd_data[p];
-      lane_q_ram[p]    = q_rd_data[p*WORD_W+:WORD_W];
+      lane_column[p] = lanes.data[p];
+      lane_stored[p] = check_t'(check_rd_data[p]);
+      lane_q_ram[p]  = q_rd_data[p*WORD_W+:WORD_W];
     end
   end
 
@@ -434,33 +471,35 @@ module sx_np_array
   // Groups
   for (genvar q = 0; q < GROUPS; q++) begin : g_group
     sx_np_group u_group (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .a_valid    (a_valid),
-        .a_enable   (a_enable[q]),
-        .a_first    (a_first),
-        .a_iter0    (a_iter0),
-        .a_index    (a_index),
-        .a_slot     (a_slot),
-        .a_offset   (a_offset),
-        .a_result   (a_result),
-        .own_state  (own_state_q),
-        .column     (lane_column[q*GROUP_LANES:q*GROUP_LANES+GROUP_LANES-1]),
-        .stored     (lane_stored[q*GROUP_LANES:q*GROUP_LANES+GROUP_LANES-1]),
-        .sign_old   (lane_sign_old[q*GROUP_LANES+:GROUP_LANES]),
-        .q_word     (lane_q_word[q*GROUP_LANES:q*GROUP_LANES+GROUP_LANES-1]),
-        .c_source   (c_source),
-        .c_index    (c_index),
-        .c_slot     (c_slot),
-        .c_follow   (c_follow),
-        .q_ram      (lane_q_ram[q*GROUP_LANES:q*GROUP_LANES+GROUP_LANES-1]),
-        .q_sign     (lane_q_sign[q*GROUP_LANES+:GROUP_LANES]),
-        .result     (lane_result[q*GROUP_LANES:q*GROUP_LANES+GROUP_LANES-1]),
-        .flag       (lane_flag[q*GROUP_LANES+:GROUP_LANES]),
-        .store_slot (store_slot),
-        .store_state(lane_state[q*GROUP_LANES:q*GROUP_LANES+GROUP_LANES-1]),
-        .parity_slot(write_slot_q),
-        .parity     (lane_parity[q*GROUP_LANES+:GROUP_LANES])
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .next_valid      (next_valid),
+        .next_enable     (next_enable[q]),
+        .next_fresh      (next_fresh),
+        .next_iter0      (next_iter0),
+        .next_normal     (np.p1_next_valid),
+        .next_offset     (next_offset),
+        .p1_index        (np.p1_index),
+        .p1_slot         (np.p1_slot),
+        .test_index      (test_index_q),
+        .a_result        (a_result),
+        .own_state       (own_state_q),
+        .column          (lane_column[q*GROUP_LANES:q*GROUP_LANES+GROUP_LANES-1]),
+        .stored          (lane_stored[q*GROUP_LANES:q*GROUP_LANES+GROUP_LANES-1]),
+        .sign_old        (sign_rd_data[q*GROUP_LANES+:GROUP_LANES]),
+        .q_word          (lane_q_word[q*GROUP_LANES:q*GROUP_LANES+GROUP_LANES-1]),
+        .c_source        (c_source),
+        .c_index         (c_index),
+        .c_slot          (c_slot),
+        .c_follow        (c_follow),
+        .q_ram           (lane_q_ram[q*GROUP_LANES:q*GROUP_LANES+GROUP_LANES-1]),
+        .q_sign          (lane_q_sign[q*GROUP_LANES+:GROUP_LANES]),
+        .result          (lane_result[q*GROUP_LANES:q*GROUP_LANES+GROUP_LANES-1]),
+        .flag            (lane_flag[q*GROUP_LANES+:GROUP_LANES]),
+        .next_store_slot (next_store_slot),
+        .store_state     (lane_state[q*GROUP_LANES:q*GROUP_LANES+GROUP_LANES-1]),
+        .next_parity_slot(np.p2_slot),
+        .parity          (lane_parity[q*GROUP_LANES+:GROUP_LANES])
     );
   end
 

@@ -3,32 +3,35 @@
 module sx_np_array_chk
   import sx_pkg::*;
 (
-    input logic            clk,
-    input logic            rst_n,
-    input logic            p1_valid,
-    input logic [     1:0] p1_slot,
-    input logic            p1_first,
-    input logic            p1_last,
-    input logic            p1_iter0,
-    input logic            p2_valid,
-    input logic [     1:0] p2_slot,
-    input logic            p2_first,
-    input logic            p2_last,
-    input logic            p2_read_only,
-    input logic            lanes_valid,
-    input logic            done_valid,
-    input logic            test_active,
-    input logic            check_read,
-    input logic            store_request,
-    input logic            store_pending,
-    input logic            p1_next_valid,
-    input logic            p1_next_iter0,
-    input logic [ ROW_W:0] check_row,
-    input logic [ ROW_W:0] store_row,
-    input logic            sign_read,
-    input logic            sign_write,
-    input logic [EDGE_W:0] sign_read_edge,
-    input logic [EDGE_W:0] sign_write_edge
+    input logic                clk,
+    input logic                rst_n,
+    input logic                p1_valid,
+    input logic [         1:0] p1_slot,
+    input logic                p1_first,
+    input logic                p1_last,
+    input logic                p1_iter0,
+    input logic                p2_valid,
+    input logic [         1:0] p2_slot,
+    input logic                p2_first,
+    input logic                p2_last,
+    input logic                p2_read_only,
+    input logic                lanes_valid,
+    input logic                done_valid,
+    input logic                test_active,
+    input logic                check_read,
+    input logic                store_request,
+    input logic                store_pending,
+    input logic                p1_next_valid,
+    input logic                p1_next_iter0,
+    input logic                p1_next_first,
+    input logic [OFFSET_W-1:0] offset,
+    input logic                test_hold,
+    input logic [     ROW_W:0] check_row,
+    input logic [     ROW_W:0] store_row,
+    input logic                sign_read,
+    input logic                sign_write,
+    input logic [    EDGE_W:0] sign_read_edge,
+    input logic [    EDGE_W:0] sign_write_edge
 );
 
   localparam int DEGREE_MIN = 3;
@@ -151,6 +154,30 @@ module sx_np_array_chk
       p1_next_valid && !p1_next_iter0
   ));
 
+  // The groups register the arrival controls from the next fields, so these
+  // must turn into the phase 1 fields a cycle later
+  a_next_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> p1_valid == $past(
+      p1_next_valid
+  ));
+
+  a_next_fields :
+  assert property (@(posedge clk) disable iff (!rst_n) p1_valid |-> p1_first == $past(
+      p1_next_first
+  ) && p1_iter0 == $past(
+      p1_next_iter0
+  ));
+
+  // The offset register follows the mode, not the column
+  a_offset_steady :
+  assert property (@(posedge clk) disable iff (!rst_n) p1_valid |-> !$past(
+      test_hold
+  ) && offset == $past(
+      offset
+  ));
+
   // A state read never meets the write of the same row or edge, whose old
   // value the RAM would return
   a_check_read_after_store :
@@ -188,6 +215,9 @@ bind sx_np_array sx_np_array_chk u_sx_np_array_chk (
     .store_pending  (store_pending_q),
     .p1_next_valid  (np.p1_next_valid),
     .p1_next_iter0  (np.p1_next_iter0),
+    .p1_next_first  (np.p1_next_first),
+    .offset         (np.offset),
+    .test_hold      (test_hold),
     .check_row      (np.p1_next_row),
     .store_row      (row_q[write_slot_q]),
     .sign_read      (sign_read),

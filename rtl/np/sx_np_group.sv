@@ -7,18 +7,22 @@ module sx_np_group
     input logic clk,
     input logic rst_n,
 
+    // Phase 1 arrival, a cycle ahead
+    input logic                next_valid,
+    input logic                next_enable,
+    input logic                next_fresh,
+    input logic                next_iter0,
+    input logic                next_normal,
+    input logic [OFFSET_W-1:0] next_offset,
+
     // Phase 1 arrival
-    input logic                   a_valid,
-    input logic                   a_enable,
-    input logic                   a_first,
-    input logic                   a_iter0,
-    input logic    [ INDEX_W-1:0] a_index,
-    input flight_t                a_slot,
-    input logic    [OFFSET_W-1:0] a_offset,
-    input result_e                a_result,
-    input logic                   own_state,
-    input post_t                  column   [GROUP_LANES],
-    input check_t                 stored   [GROUP_LANES],
+    input logic    [INDEX_W-1:0] p1_index,
+    input flight_t               p1_slot,
+    input logic    [INDEX_W-1:0] test_index,
+    input result_e               a_result,
+    input logic                  own_state,
+    input post_t                 column    [GROUP_LANES],
+    input check_t                stored    [GROUP_LANES],
 
     // Phase 1 update
     input  logic    [GROUP_LANES-1:0] sign_old,
@@ -34,26 +38,68 @@ module sx_np_group
     output post_t                       result  [GROUP_LANES],
     output logic      [GROUP_LANES-1:0] flag,
 
-    // Layer state
-    input  flight_t                   store_slot,
-    output check_t                    store_state[GROUP_LANES],
-    input  flight_t                   parity_slot,
+    // Layer state, slots a cycle ahead
+    input  flight_t                   next_store_slot,
+    output check_t                    store_state     [GROUP_LANES],
+    input  flight_t                   next_parity_slot,
     output logic    [GROUP_LANES-1:0] parity
 );
 
+  // Group copy of the arrival controls
+  logic                        arrive_valid_q;
+  logic                        arrive_enable_q;
+  logic                        arrive_fresh_q;
+  logic                        arrive_iter0_q;
+  logic                        arrive_normal_q;
+  logic      [   OFFSET_W-1:0] arrive_offset_q;
+  logic      [    INDEX_W-1:0] arrive_index;
+  flight_t                     arrive_slot;
+  logic      [GROUP_LANES-1:0] arrive_sign;
+
   // Group copy of the stage controls
-  logic                     update_q;
-  logic                     first_q;
-  logic                     iter0_q;
-  logic      [ INDEX_W-1:0] index_q;
-  flight_t                  slot_q;
-  logic      [OFFSET_W-1:0] offset_q;
-  result_e                  result_q;
-  q_source_e                source_q;
-  logic      [ INDEX_W-1:0] write_index_q;
-  flight_t                  write_slot_q;
-  logic                     follow_q;
-  logic                     own_state_q;
+  logic                        update_q;
+  logic                        first_q;
+  logic                        iter0_q;
+  logic      [    INDEX_W-1:0] index_q;
+  flight_t                     slot_q;
+  logic      [   OFFSET_W-1:0] offset_q;
+  result_e                     result_q;
+  q_source_e                   source_q;
+  logic      [    INDEX_W-1:0] write_index_q;
+  flight_t                     write_slot_q;
+  logic                        follow_q;
+  logic                        own_state_q;
+  flight_t                     store_slot_q;
+  flight_t                     parity_slot_q;
+
+  // Register the arrival controls from their values a cycle ahead, so that
+  // every lane control leaves a register of this group
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      arrive_valid_q  <= 1'b0;
+      arrive_enable_q <= 1'b0;
+      arrive_fresh_q  <= 1'b0;
+      arrive_iter0_q  <= 1'b0;
+      arrive_normal_q <= 1'b0;
+      arrive_offset_q <= '0;
+      store_slot_q    <= '0;
+      parity_slot_q   <= '0;
+    end else begin
+      arrive_valid_q  <= next_valid;
+      arrive_enable_q <= next_enable;
+      arrive_fresh_q  <= next_fresh;
+      arrive_iter0_q  <= next_iter0;
+      arrive_normal_q <= next_normal;
+      arrive_offset_q <= next_offset;
+      store_slot_q    <= next_store_slot;
+      parity_slot_q   <= next_parity_slot;
+    end
+  end
+
+  // Pick the sequencer's or the group test's column fields
+  assign arrive_index = arrive_normal_q ? p1_index : test_index;
+  assign arrive_slot  = arrive_normal_q ? p1_slot : '0;
+  assign arrive_sign  = arrive_normal_q ? sign_old : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -63,8 +109,8 @@ module sx_np_group
       result_q    <= RESULT_WRITE;
       follow_q    <= 1'b0;
     end else begin
-      update_q    <= a_valid && a_enable;
-      first_q     <= a_valid && a_first;
+      update_q    <= arrive_valid_q && arrive_enable_q;
+      first_q     <= arrive_fresh_q;
       own_state_q <= own_state;
       result_q    <= a_result;
       follow_q    <= c_follow;
@@ -72,10 +118,10 @@ module sx_np_group
   end
 
   always_ff @(posedge clk) begin
-    iter0_q       <= a_iter0;
-    index_q       <= a_index;
-    slot_q        <= a_slot;
-    offset_q      <= a_offset;
+    iter0_q       <= arrive_iter0_q;
+    index_q       <= arrive_index;
+    slot_q        <= arrive_slot;
+    offset_q      <= arrive_offset_q;
     source_q      <= c_source;
     write_index_q <= c_index;
     write_slot_q  <= c_slot;
@@ -85,13 +131,13 @@ module sx_np_group
     sx_np_lane u_lane (
         .clk          (clk),
         .column       (column[i]),
-        .a_index      (a_index),
-        .a_iter0      (a_iter0),
-        .a_fresh      (a_valid && a_first),
-        .a_offset     (a_offset),
+        .a_index      (arrive_index),
+        .a_iter0      (arrive_iter0_q),
+        .a_fresh      (arrive_fresh_q),
+        .a_offset     (arrive_offset_q),
         .stored       (stored[i]),
         .own_state    (own_state_q),
-        .sign_old     (sign_old[i]),
+        .sign_old     (arrive_sign[i]),
         .b_update     (update_q),
         .b_first      (first_q),
         .b_index      (index_q),
@@ -108,9 +154,9 @@ module sx_np_group
         .q_sign       (q_sign[i]),
         .result       (result[i]),
         .flag         (flag[i]),
-        .store_slot   (store_slot),
+        .store_slot   (store_slot_q),
         .store_state  (store_state[i]),
-        .parity_slot  (parity_slot),
+        .parity_slot  (parity_slot_q),
         .parity       (parity[i])
     );
   end
