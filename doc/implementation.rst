@@ -585,10 +585,16 @@ cuts hold both networks, so a lane has 50 flops.
      - about 72,000 AO222-class cells and the select decode
      - 263,177, about 3.5 for each select or merge mux
 
-The structure matches the function, so the excess lies in the mapping. The
-netlist has about 3.5 cells for each select, where one AO222 with a decoded
-select would do, although the worst path has 1,102 ps of slack. Which cells
-make up the excess was not measured, because the unit was not run again.
+The structure matches the function, so the excess lay in the mapping. The
+earlier netlist had about 3.5 cells for each select, because each level of a
+bit was written as three nested muxes (cut off, far or near, then shift or
+pass) and the mapper built each bit's cone on its own. The slice now decodes
+the three selects of a level once per lane (pass, near and far, none of them
+for a cut-off source) and forms each bit as one AND-OR of three terms, which
+maps to an AO222. It also no longer gates its four stage registers with the
+group's use flag, because an unused column's input and output are gated and
+its sources are cut off, so the registers only ever hold zero or a test
+vector that nothing reads. That removes 16,000 AND terms.
 
 Each node-processor lane needs, for the layered min-sum update, one adder
 for Q = P - R_old, one for P = Q + R_new, one offset subtraction, the two

@@ -396,6 +396,8 @@ module sx_layer_seq
       .free_slot          (free_slot),
       .rd_en              (bank.rd_en),
       .rd_addr            (bank.rd_addr),
+      .shift_next_rotate  (shift.next_rotate),
+      .shift_next_odd_pass(shift.next_odd_pass),
       .shift_valid        (shift.valid),
       .shift_rotate       (shift.rotate),
       .shift_odd_pass     (shift.odd_pass),

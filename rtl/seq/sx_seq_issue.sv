@@ -20,6 +20,9 @@ module sx_seq_issue
     // Bank read, given a cycle ahead of the read
     output logic                               rd_en,
     output logic             [BANK_ADDR_W-1:0] rd_addr,
+    // Shift network rotation in the cycle of the read, ahead of its data
+    output logic             [    SHIFT_W-1:0] shift_next_rotate,
+    output logic                               shift_next_odd_pass,
     // Shift network control, one cycle after the read
     output logic                               shift_valid,
     output logic             [    SHIFT_W-1:0] shift_rotate,
@@ -214,6 +217,10 @@ module sx_seq_issue
       end
     end
   end
+
+  // Give the network the rotation a cycle ahead, straight from the issue register
+  assign shift_next_rotate   = issued_read.rotate;
+  assign shift_next_odd_pass = issued_read.odd_pass;
 
   assign shift_valid         = delay_valid[1];
   assign shift_rotate        = delay_rotate;

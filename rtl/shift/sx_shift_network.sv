@@ -14,6 +14,7 @@ module sx_shift_network
 
   localparam int LEVELS = SHIFT_W;
   localparam int LEVELS_PER_STAGE = LEVELS / SHIFT_STAGES;
+  localparam int LATER_LEVELS = LEVELS - LEVELS_PER_STAGE;
   localparam int LANE_BITS = $clog2(GROUP_LANES);
 
   // Source distances in whole groups are 0, 1, 2, 4, 8 and 16, one class each
@@ -43,80 +44,80 @@ module sx_shift_network
   endfunction
 
   // Repair map decode, first register
-  logic [     GROUPS-1:0]                              map_used;
-  logic [     GROUPS-1:0][                GROUP_W-1:0] map_logical;
-  logic [    GROUP_W-1:0]                              map_groups;
-  logic [    GROUP_W-1:0]                              map_gap;
-  logic                                                map_gap_valid;
+  logic [     GROUPS-1:0]                       map_used;
+  logic [     GROUPS-1:0][         GROUP_W-1:0] map_logical;
+  logic [    GROUP_W-1:0]                       map_groups;
+  logic [    GROUP_W-1:0]                       map_gap;
+  logic                                         map_gap_valid;
 
-  logic [     GROUPS-1:0]                              used_q;
-  logic [     GROUPS-1:0][                GROUP_W-1:0] logical_q;
-  logic [    GROUP_W-1:0]                              groups_q;
-  logic [    GROUP_W-1:0]                              gap_q;
-  logic                                                gap_valid_q;
+  logic [     GROUPS-1:0]                       used_q;
+  logic [     GROUPS-1:0][         GROUP_W-1:0] logical_q;
+  logic [    GROUP_W-1:0]                       groups_q;
+  logic [    GROUP_W-1:0]                       gap_q;
+  logic                                         gap_valid_q;
 
   // Per group source classes, second register
-  logic [     GROUPS-1:0][                CLASSES-1:0] high_far_class;
-  logic [     GROUPS-1:0][                CLASSES-1:0] high_none_class;
-  logic [     GROUPS-1:0][                CLASSES-1:0] low_far_class;
-  logic [     GROUPS-1:0][                CLASSES-1:0] low_none_class;
-  logic [     GROUPS-1:0][                CLASSES-1:0] high_far_q;
-  logic [     GROUPS-1:0][                CLASSES-1:0] high_none_q;
-  logic [     GROUPS-1:0][                CLASSES-1:0] low_far_q;
-  logic [     GROUPS-1:0][                CLASSES-1:0] low_none_q;
-  logic [     GROUPS-1:0]                              group_used_q;
-  logic [     GROUPS-1:0][                GROUP_W-1:0] group_logical_q;
+  logic [     GROUPS-1:0][         CLASSES-1:0] high_far_class;
+  logic [     GROUPS-1:0][         CLASSES-1:0] high_none_class;
+  logic [     GROUPS-1:0][         CLASSES-1:0] low_far_class;
+  logic [     GROUPS-1:0][         CLASSES-1:0] low_none_class;
+  logic [     GROUPS-1:0][         CLASSES-1:0] high_far_q;
+  logic [     GROUPS-1:0][         CLASSES-1:0] high_none_q;
+  logic [     GROUPS-1:0][         CLASSES-1:0] low_far_q;
+  logic [     GROUPS-1:0][         CLASSES-1:0] low_none_q;
+  logic [     GROUPS-1:0]                       group_used_q;
+  logic [     GROUPS-1:0][         GROUP_W-1:0] group_logical_q;
 
-  // Rotation control
-  logic                                                test_early;
-  logic                                                half_split;
-  zc_t                                                 zc_eff;
-  logic [    SHIFT_W-1:0]                              rotate_eff;
-  logic [    SHIFT_W-1:0]                              rotate_low;
+  // Test modes, one copy per group
+  logic [     GROUPS-1:0]                       test_mode_q;
+  logic [     GROUPS-1:0]                       leg_mode_q;
+  logic [     GROUPS-1:0]                       receiver_q;
+  logic                                         leg_far_q;
+  logic                                         beat_low_q;
 
-  logic [     GROUPS-1:0][                 LEVELS-1:0] high_shift;
-  logic [     GROUPS-1:0][                 LEVELS-1:0] low_shift;
-  logic [     GROUPS-1:0][            GROUP_LANES-1:0] take_high;
+  // Rotation, a cycle ahead of the column
+  logic                                         half_split_q;
+  zc_t                                          zc_eff_q;
+  logic [    SHIFT_W-1:0]                       rotate_eff;
+  logic [    SHIFT_W-1:0]                       rotate_low;
+  logic [     GROUPS-1:0][         SHIFT_W-1:0] rotate_high_q;
+  logic [     GROUPS-1:0][         SHIFT_W-1:0] rotate_low_q;
 
-  logic [     GROUPS-1:0][LEVELS-LEVELS_PER_STAGE-1:0] high_first_q;
-  logic [     GROUPS-1:0][LEVELS-LEVELS_PER_STAGE-1:0] low_first_q;
-  logic [     GROUPS-1:0][                SHIFT_W-1:0] bound_first_q;
-  logic [     GROUPS-1:0][                SHIFT_W-1:0] bound;
-  logic [     GROUPS-1:0][       LEVELS_PER_STAGE-1:0] high_second;
-  logic [     GROUPS-1:0][       LEVELS_PER_STAGE-1:0] low_second;
-  logic [     GROUPS-1:0][       LEVELS_PER_STAGE-1:0] high_second_q;
-  logic [     GROUPS-1:0][       LEVELS_PER_STAGE-1:0] low_second_q;
-  logic [     GROUPS-1:0]                              merge_below_q;
-  logic [     GROUPS-1:0]                              merge_equal_q;
-  logic [     GROUPS-1:0][            GROUP_LANES-1:0] merge_lanes_q;
+  // Group test rotation and leg levels, with the beat
+  logic [    SHIFT_W-1:0]                       test_rotate;
+  logic [    SHIFT_W-1:0]                       test_rotate_low;
+  logic [     LEVELS-1:0]                       leg_high_level;
+  logic [     LEVELS-1:0]                       leg_low_level;
 
-  logic                                                valid_first_q;
-  logic                                                valid_second_q;
-  logic                                                valid_out_q;
+  // Level selects per group
+  logic [     GROUPS-1:0][LEVELS_PER_STAGE-1:0] high_zero;
+  logic [     GROUPS-1:0][LEVELS_PER_STAGE-1:0] low_zero;
+  logic [     GROUPS-1:0][    LATER_LEVELS-1:0] high_later;
+  logic [     GROUPS-1:0][    LATER_LEVELS-1:0] low_later;
+  logic [     GROUPS-1:0][         SHIFT_W-1:0] bound_next;
+  logic [     GROUPS-1:0][    LATER_LEVELS-1:0] high_first_q;
+  logic [     GROUPS-1:0][    LATER_LEVELS-1:0] low_first_q;
+  logic [     GROUPS-1:0][         SHIFT_W-1:0] bound_first_q;
+  logic [     GROUPS-1:0][LEVELS_PER_STAGE-1:0] high_second_q;
+  logic [     GROUPS-1:0][LEVELS_PER_STAGE-1:0] low_second_q;
+  logic [     GROUPS-1:0]                       merge_below_q;
+  logic [     GROUPS-1:0]                       merge_equal_q;
+  logic [     GROUPS-1:0][     GROUP_LANES-1:0] merge_lanes_q;
 
-  // Leg sub-tests. The receiver and the far or near kind hold for a whole
-  // phase; level, side and source come with each beat and follow it down
-  // the stages.
-  logic                                                leg_q;
-  logic                                                leg_self_q;
-  logic [    GROUP_W-1:0]                              leg_group_q;
-  logic                                                leg_far_q;
-  logic [     GROUPS-1:0]                              leg_receiver;
-  logic [     GROUPS-1:0]                              leg_load;
-  logic [SHIFT_STAGES-1:0]                             beat_leg;
-  logic [SHIFT_STAGES-1:0][LEG_LEVEL_W-1:0]            beat_level;
-  logic [SHIFT_STAGES-1:0]                             beat_low;
-  logic [SHIFT_STAGES-1:0]                             beat_receiver;
-  logic [SHIFT_STAGES-1:0][    GROUP_W-1:0]            beat_group;
-  logic [SHIFT_STAGES-1:0][     LEVELS-1:0]            beat_select;
+  logic [     GROUPS-1:0][          LEVELS-1:0] high_shift;
+  logic [     GROUPS-1:0][          LEVELS-1:0] low_shift;
+  logic [     GROUPS-1:0][     GROUP_LANES-1:0] take_high;
+
+  logic                                         valid_first_q;
+  logic                                         valid_second_q;
+  logic                                         valid_out_q;
 
   // Group test injection
-  logic [     GROUPS-1:0]                              inject;
-  logic [     GROUPS-1:0]                              load_first;
-  logic [     GROUPS-1:0]                              load_second_q;
-  logic                                                test_late_q;
-  logic [  LANE_BITS-1:0]                              test_rotate_late_q;
-  logic [GROUP_LANES-1:0][                 POST_W-1:0] test_data_late_q;
+  logic [     GROUPS-1:0]                       leg_load;
+  logic [     GROUPS-1:0]                       inject;
+  logic [     GROUPS-1:0]                       load_first;
+  logic [     GROUPS-1:0]                       load_second_q;
+  logic [GROUP_LANES-1:0][          POST_W-1:0] test_data_late_q;
 
   // Decode the repair map, or the group under test
   always_comb begin
@@ -179,6 +180,27 @@ module sx_shift_network
     end
   end
 
+  // Register the test modes. The group, leg kind and receiver hold for a
+  // whole test phase, so each group keeps its own copy.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      test_mode_q <= '0;
+      leg_mode_q  <= '0;
+      receiver_q  <= '0;
+    end else begin
+      for (int q = 0; q < GROUPS; q++) begin
+        test_mode_q[q] <= test.active;
+        leg_mode_q[q]  <= test.active && test.leg;
+        receiver_q[q]  <= test.active && test.leg && !test.leg_self && test.group == GROUP_W'(q);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    leg_far_q  <= test.leg_far;
+    beat_low_q <= test.beat_low;
+  end
+
   // Classify each group's sources. A source beyond the logical groups is
   // cut off, and one past the skipped group takes the wire 16 lanes further.
   always_comb begin
@@ -194,7 +216,7 @@ module sx_shift_network
         low_none_class[q][c]  = !used_q[q] || below < 0;
 
         // Open every class of a leg receiver, far legs for the crossing ones
-        if (leg_receiver[q]) begin
+        if (receiver_q[q]) begin
           high_far_class[q][c]  = leg_far_q && c > 0;
           high_none_class[q][c] = 1'b0;
           low_far_class[q][c]   = leg_far_q && c > 0;
@@ -222,86 +244,116 @@ module sx_shift_network
     end
   end
 
-  // Reduce the rotation. In half width above 192 lanes the column holds one
-  // parity of lanes, and a rotation by s moves it by s / 2, plus one on the
-  // second pass when s is odd.
-  assign test_early = test.active && test.valid && (test.stage == 2'd0 || test.stage == 2'd1);
-  assign half_split = (repair.mode == MODE_HALF) && (shift.zc > ZC_W'(ZC_HALF_MAX));
-
-  always_comb begin
-    if (test_early) begin
-      zc_eff     = ZC_W'(TEST_ZC);
-      rotate_eff = SHIFT_W'(test.rotate[LANE_BITS-1:0]);
-    end else if (half_split) begin
-      zc_eff     = shift.zc >> 1;
-      rotate_eff = (shift.rotate >> 1) + SHIFT_W'(shift.odd_pass && shift.rotate[0]);
+  // Hold the width split and the lifting size of the code block. Both change
+  // only between code blocks, so they are taken off the rotation path.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      half_split_q <= 1'b0;
+      zc_eff_q     <= '0;
     end else begin
-      zc_eff     = shift.zc;
-      rotate_eff = shift.rotate;
+      half_split_q <= (repair.mode == MODE_HALF) && (shift.zc > ZC_W'(ZC_HALF_MAX));
+      zc_eff_q     <= ((repair.mode == MODE_HALF) && (shift.zc > ZC_W'(ZC_HALF_MAX))) ?
+          shift.zc >> 1 : shift.zc;
     end
-    rotate_low = SHIFT_W'(zc_eff) - rotate_eff;
   end
 
-  // Register the later stages' selects, one copy per group
+  // Reduce the rotation a cycle ahead of the column. In half width above 192
+  // lanes the column holds one parity of lanes, and a rotation by s moves it
+  // by s / 2, plus one on the second pass when s is odd.
+  always_comb begin
+    if (half_split_q) begin
+      rotate_eff = (shift.next_rotate >> 1) + SHIFT_W'(shift.next_odd_pass && shift.next_rotate[0]);
+    end else begin
+      rotate_eff = shift.next_rotate;
+    end
+    rotate_low = SHIFT_W'(zc_eff_q) - rotate_eff;
+  end
+
+  // Register the rotation, one copy per group
   always_ff @(posedge clk) begin
     for (int q = 0; q < GROUPS; q++) begin
-      high_first_q[q]  <= rotate_eff[LEVELS-1:LEVELS_PER_STAGE];
-      low_first_q[q]   <= rotate_low[LEVELS-1:LEVELS_PER_STAGE];
-      bound_first_q[q] <= rotate_low;
+      rotate_high_q[q] <= rotate_eff;
+      rotate_low_q[q]  <= rotate_low;
     end
   end
 
-  // Pick the merge boundary, or the test rotation entering at the last stage
+  // Decode the group test rotation and the leg level of the beat. A group
+  // test rotates within one group, and its upper level bits are zero.
+  assign test_rotate     = SHIFT_W'(test.rotate[LANE_BITS-1:0]);
+  assign test_rotate_low = SHIFT_W'(TEST_ZC) - test_rotate;
+
+  always_comb begin
+    for (int k = 0; k < LEVELS; k++) begin
+      leg_high_level[k] = !test.beat_low && test.beat_level == LEG_LEVEL_W'(k);
+      leg_low_level[k]  = test.beat_low && test.beat_level == LEG_LEVEL_W'(k);
+    end
+  end
+
+  // Pick each group's selects from the rotation, the group test or the leg
+  // beat. A leg beat selects one level of its receiver and leaves every
+  // other group on pass-through.
   always_comb begin
     for (int q = 0; q < GROUPS; q++) begin
-      if (test_late_q) begin
-        bound[q]       = SHIFT_W'(TEST_ZC) - SHIFT_W'(test_rotate_late_q);
-        high_second[q] = '0;
-        low_second[q]  = '0;
+      if (!test_mode_q[q]) begin
+        high_zero[q]  = rotate_high_q[q][LEVELS_PER_STAGE-1:0];
+        low_zero[q]   = rotate_low_q[q][LEVELS_PER_STAGE-1:0];
+        high_later[q] = rotate_high_q[q][LEVELS-1:LEVELS_PER_STAGE];
+        low_later[q]  = rotate_low_q[q][LEVELS-1:LEVELS_PER_STAGE];
+        bound_next[q] = rotate_low_q[q];
+      end else if (leg_mode_q[q]) begin
+        for (int k = 0; k < LEVELS_PER_STAGE; k++) begin
+          high_zero[q][k] = receiver_q[q] && leg_high_level[k];
+          low_zero[q][k]  = receiver_q[q] && leg_low_level[k];
+        end
+        for (int k = LEVELS_PER_STAGE; k < LEVELS; k++) begin
+          high_later[q][k-LEVELS_PER_STAGE] = receiver_q[q] && leg_high_level[k];
+          low_later[q][k-LEVELS_PER_STAGE]  = receiver_q[q] && leg_low_level[k];
+        end
+        bound_next[q] = test_rotate_low;
       end else begin
-        bound[q]       = bound_first_q[q];
-        high_second[q] = high_first_q[q][LEVELS-LEVELS_PER_STAGE-1:LEVELS_PER_STAGE];
-        low_second[q]  = low_first_q[q][LEVELS-LEVELS_PER_STAGE-1:LEVELS_PER_STAGE];
+        high_zero[q]  = test_rotate[LEVELS_PER_STAGE-1:0];
+        low_zero[q]   = test_rotate_low[LEVELS_PER_STAGE-1:0];
+        high_later[q] = test_rotate[LEVELS-1:LEVELS_PER_STAGE];
+        low_later[q]  = test_rotate_low[LEVELS-1:LEVELS_PER_STAGE];
+        bound_next[q] = test_rotate_low;
       end
     end
   end
 
-  // Register the last stage's selects and the merge boundary
+  // Register the later stages' selects and the merge boundary
   always_ff @(posedge clk) begin
     for (int q = 0; q < GROUPS; q++) begin
-      high_second_q[q] <= high_second[q];
-      low_second_q[q]  <= low_second[q];
-      merge_below_q[q] <= group_logical_q[q] < bound[q][SHIFT_W-1:LANE_BITS];
-      merge_equal_q[q] <= group_logical_q[q] == bound[q][SHIFT_W-1:LANE_BITS];
+      high_first_q[q]  <= high_later[q];
+      low_first_q[q]   <= low_later[q];
+      bound_first_q[q] <= bound_next[q];
+      high_second_q[q] <= high_first_q[q][LATER_LEVELS-1:LEVELS_PER_STAGE];
+      low_second_q[q]  <= low_first_q[q][LATER_LEVELS-1:LEVELS_PER_STAGE];
+    end
+  end
+
+  // Register the merge. A leg beat takes the whole group from its side.
+  always_ff @(posedge clk) begin
+    for (int q = 0; q < GROUPS; q++) begin
+      if (leg_mode_q[q]) begin
+        merge_below_q[q] <= !beat_low_q;
+        merge_equal_q[q] <= 1'b0;
+      end else begin
+        merge_below_q[q] <= group_logical_q[q] < bound_first_q[q][SHIFT_W-1:LANE_BITS];
+        merge_equal_q[q] <= group_logical_q[q] == bound_first_q[q][SHIFT_W-1:LANE_BITS];
+      end
       for (int i = 0; i < GROUP_LANES; i++) begin
-        merge_lanes_q[q][i] <= LANE_BITS'(i) < bound[q][LANE_BITS-1:0];
+        merge_lanes_q[q][i] <= LANE_BITS'(i) < bound_first_q[q][LANE_BITS-1:0];
       end
     end
   end
 
-  // Assemble each group's level selects. A leg sub-test selects one level
-  // of its receiver and leaves every other group on pass-through.
+  // Assemble each group's level selects
   always_comb begin
     for (int q = 0; q < GROUPS; q++) begin
-      high_shift[q] = {
-        high_second_q[q], high_first_q[q][LEVELS_PER_STAGE-1:0], rotate_eff[LEVELS_PER_STAGE-1:0]
-      };
-      low_shift[q] = {
-        low_second_q[q], low_first_q[q][LEVELS_PER_STAGE-1:0], rotate_low[LEVELS_PER_STAGE-1:0]
-      };
+      high_shift[q] = {high_second_q[q], high_first_q[q][LEVELS_PER_STAGE-1:0], high_zero[q]};
+      low_shift[q]  = {low_second_q[q], low_first_q[q][LEVELS_PER_STAGE-1:0], low_zero[q]};
       for (int i = 0; i < GROUP_LANES; i++) begin
         take_high[q][i] = merge_below_q[q] || (merge_equal_q[q] && merge_lanes_q[q][i]);
-      end
-      for (int s = 0; s < SHIFT_STAGES; s++) begin
-        if (beat_leg[s]) begin
-          for (int k = s * LEVELS_PER_STAGE; k < (s + 1) * LEVELS_PER_STAGE; k++) begin
-            high_shift[q][k] = beat_group[s] == GROUP_W'(q) && !beat_low[s] && beat_select[s][k];
-            low_shift[q][k]  = beat_group[s] == GROUP_W'(q) && beat_low[s] && beat_select[s][k];
-          end
-        end
-      end
-      if (beat_leg[SHIFT_STAGES-1]) begin
-        take_high[q] = {GROUP_LANES{!beat_low[SHIFT_STAGES-1]}};
       end
     end
   end
@@ -321,59 +373,11 @@ module sx_shift_network
 
   assign lanes.valid = valid_out_q;
 
-  // Register the leg sub-test fields
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      leg_q <= 1'b0;
-    end else begin
-      leg_q <= test.active && test.leg;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    leg_self_q  <= test.leg_self;
-    leg_group_q <= test.group;
-    leg_far_q   <= test.leg_far;
-  end
-
-  // Carry each leg beat's receiver, level and side along the stages. A self
-  // test of a source has no receiver and leaves every select at zero.
-  assign beat_leg[0]      = test.active && test.valid && test.leg;
-  assign beat_receiver[0] = !test.leg_self;
-  assign beat_level[0]    = test.beat_level;
-  assign beat_low[0]      = test.beat_low;
-  assign beat_group[0]    = test.group;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      beat_leg[SHIFT_STAGES-1:1] <= '0;
-    end else begin
-      beat_leg[SHIFT_STAGES-1:1] <= beat_leg[SHIFT_STAGES-2:0];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    beat_level[SHIFT_STAGES-1:1] <= beat_level[SHIFT_STAGES-2:0];
-    beat_low[SHIFT_STAGES-1:1]      <= beat_low[SHIFT_STAGES-2:0];
-    beat_receiver[SHIFT_STAGES-1:1] <= beat_receiver[SHIFT_STAGES-2:0];
-    beat_group[SHIFT_STAGES-1:1] <= beat_group[SHIFT_STAGES-2:0];
-  end
-
-  always_comb begin
-    for (int s = 0; s < SHIFT_STAGES; s++) begin
-      for (int k = 0; k < LEVELS; k++) begin
-        beat_select[s][k] = beat_receiver[s] && beat_level[s] == LEG_LEVEL_W'(k);
-      end
-    end
-  end
-
-  // Decode the receiver of the phase, and the groups that load a beat's
-  // vector. The source always loads it. The receiver loads it only below
-  // level 4, where its own lanes are sources too, so that above it a select
-  // stuck on pass-through returns zero.
+  // Decode the groups that load a beat's vector. The source always loads
+  // it. The receiver loads it only below level 4, where its own lanes are
+  // sources too, so that above it a select stuck on pass-through returns zero.
   always_comb begin
     for (int q = 0; q < GROUPS; q++) begin
-      leg_receiver[q] = leg_q && !leg_self_q && leg_group_q == GROUP_W'(q);
       leg_load[q] = test.leg && (test.beat_source == GROUP_W'(q) ||
           (!test.leg_self && test.group == GROUP_W'(q) &&
            test.beat_level < LEG_LEVEL_W'(LEG_OWN_LEVELS)));
@@ -393,9 +397,7 @@ module sx_shift_network
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       load_second_q <= '0;
-      test_late_q   <= 1'b0;
     end else begin
-      test_late_q <= test.active && test.valid && test.stage == 2'd2;
       for (int q = 0; q < GROUPS; q++) begin
         load_second_q[q] <= test.active && test.valid && test.stage == 2'd2 &&
             (test.leg ? leg_load[q] : test.group == GROUP_W'(q));
@@ -404,8 +406,7 @@ module sx_shift_network
   end
 
   always_ff @(posedge clk) begin
-    test_rotate_late_q <= test.rotate[LANE_BITS-1:0];
-    test_data_late_q   <= test.data;
+    test_data_late_q <= test.data;
   end
 
   // The shifter does not answer group tests itself. Its output for the group

@@ -6,14 +6,20 @@ module sx_shift_network_chk
     input logic                                          clk,
     input logic                                          rst_n,
     input logic        [         LANES-1:0][ POST_W-1:0] in_data,
+    input logic        [       SHIFT_W-1:0]              next_rotate,
+    input logic                                          next_odd_pass,
     input logic                                          valid,
     input logic        [       SHIFT_W-1:0]              rotate,
+    input logic                                          odd_pass,
     input zc_t                                           zc,
     input array_mode_e                                   mode,
     input group_mask_t                                   group_enable,
     input logic                                          half_high,
     input logic        [LOGICAL_GROUPS-1:0][GROUP_W-1:0] logical_to_physical,
     input logic                                          test_active,
+    input logic        [       GROUP_W-1:0]              test_group,
+    input logic                                          test_leg,
+    input logic                                          test_leg_self,
     input logic                                          test_valid,
     input logic        [               1:0]              test_stage,
     input logic                                          out_valid,
@@ -103,6 +109,26 @@ module sx_shift_network_chk
       valid |-> zc >= ZC_W'(2) && zc <= ZC_W'(ZC_MAX) && SHIFT_W'(rotate) < SHIFT_W'(zc) &&
       (mode != MODE_HALF || zc <= ZC_W'(ZC_HALF_MAX) || !zc[0]));
 
+  // The rotation comes a cycle ahead of its column, and the lifting size and
+  // width mode hold for two cycles before it, because the network registers them
+  a_rotation_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) valid |-> rotate == $past(
+      next_rotate
+  ) && odd_pass == $past(
+      next_odd_pass
+  ));
+
+  a_size_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) valid |-> zc == $past(
+      zc, 1
+  ) && zc == $past(
+      zc, 2
+  ) && mode == $past(
+      mode, 1
+  ) && mode == $past(
+      mode, 2
+  ));
+
   a_latency :
   assert property (@(posedge clk) disable iff (!rst_n) valid |-> ##DEPTH out_valid);
 
@@ -124,20 +150,36 @@ module sx_shift_network_chk
       test_active, 2
   ) && test_stage != 2'd3);
 
+  // The group, leg kind and role hold for a phase, so the network registers them
+  a_test_phase_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) test_active && test_valid |-> $stable(
+      test_group
+  ) && $stable(
+      test_leg
+  ) && $stable(
+      test_leg_self
+  ));
+
 endmodule
 
 bind sx_shift_network sx_shift_network_chk u_sx_shift_network_chk (
     .clk                (clk),
     .rst_n              (rst_n),
     .in_data            (bank.rd_data),
+    .next_rotate        (shift.next_rotate),
+    .next_odd_pass      (shift.next_odd_pass),
     .valid              (shift.valid),
     .rotate             (shift.rotate),
+    .odd_pass           (shift.odd_pass),
     .zc                 (shift.zc),
     .mode               (repair.mode),
     .group_enable       (repair.group_enable),
     .half_high          (repair.half_high),
     .logical_to_physical(repair.logical_to_physical),
     .test_active        (test.active),
+    .test_group         (test.group),
+    .test_leg           (test.leg),
+    .test_leg_self      (test.leg_self),
     .test_valid         (test.valid),
     .test_stage         (test.stage),
     .out_valid          (lanes.valid),

@@ -6,6 +6,8 @@ module sx_shift_top
     input  logic                                          clk,
     input  logic                                          rst_n,
     input  logic        [         LANES-1:0][ POST_W-1:0] bank_rd_data,
+    input  logic        [       SHIFT_W-1:0]              shift_next_rotate,
+    input  logic                                          shift_next_odd_pass,
     input  logic                                          shift_valid,
     input  logic        [       SHIFT_W-1:0]              shift_rotate,
     input  zc_t                                           shift_zc,
@@ -38,6 +40,8 @@ module sx_shift_top
 
   // Connect the flat ports
   assign bank_if.rd_data               = bank_rd_data;
+  assign shift_if.next_rotate          = shift_next_rotate;
+  assign shift_if.next_odd_pass        = shift_next_odd_pass;
   assign shift_if.valid                = shift_valid;
   assign shift_if.rotate               = shift_rotate;
   assign shift_if.zc                   = shift_zc;

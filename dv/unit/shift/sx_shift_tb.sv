@@ -55,6 +55,7 @@ module sx_shift_tb;
   int                       issued;
   int                       checked;
   beat_t                    current;
+  beat_t                    following;
   int                       history     [      LAG];
 
   always #1 clk = ~clk;
@@ -110,12 +111,21 @@ module sx_shift_tb;
     $display("shift: %0d beats in %0d cases", beats, cases);
   end
 
-  // Drive one beat per cycle
-  assign current = beat_t'(config_mem[(issued<beats)?issued : beats-1][BEAT_BITS-1:0]);
+  // Drive one beat per cycle, and the rotation of the following beat a cycle
+  // ahead of its data
+  assign current   = beat_t'(config_mem[(issued<beats)?issued : beats-1][BEAT_BITS-1:0]);
+  assign following = beat_t'(config_mem[(issued+1<beats)?issued+1 : beats-1][BEAT_BITS-1:0]);
 
   always_ff @(posedge clk) begin
     beat_t beat;
     logic [LANES*POST_W-1:0] data;
+    if (!rst_n) begin
+      shift_if.next_rotate   <= current.rotate;
+      shift_if.next_odd_pass <= current.odd_pass;
+    end else begin
+      shift_if.next_rotate   <= following.rotate;
+      shift_if.next_odd_pass <= following.odd_pass;
+    end
     if (!rst_n || issued >= beats) begin
       shift_if.valid <= 1'b0;
       test_if.active <= 1'b0;
