@@ -417,6 +417,14 @@ held back by one gate that drives a net into hundreds of instances:
      - 8,003
      - the shift amounts (``high_shift``, ``low_shift``), fanout 1,601
 
+The shift network has been changed since this run. The sequencer gives the
+rotation in the read issue cycle, one cycle before the column, as
+``next_rotate`` and ``next_odd_pass`` of ``sx_shift_if``, and the network
+reduces it in that cycle and registers it once per group. Every stage's level
+selects now come from a register of their own group, and the repair mode and
+the lifting size reach them only through registers that change between code
+blocks. The full core has not been synthesized again since this change.
+
 The worst path of the full core,
 at -10,888.9 ps, runs from ``p1_valid`` in the sequencer's issue stage
 through one ``AO21x1`` in the array that drives the offset input of all 400
