@@ -593,16 +593,16 @@ cuts hold both networks, so a lane has 50 flops.
      - about 72,000 AO222-class cells and the select decode
      - 263,177, about 3.5 for each select or merge mux
 
-The structure matches the function, so the excess lay in the mapping. The
-earlier netlist had about 3.5 cells for each select, because each level of a
-bit was written as three nested muxes (cut off, far or near, then shift or
-pass) and the mapper built each bit's cone on its own. The slice now decodes
-the three selects of a level once per lane (pass, near and far, none of them
-for a cut-off source) and forms each bit as one AND-OR of three terms, which
-maps to an AO222. It also no longer gates its four stage registers with the
-group's use flag, because an unused column's input and output are gated and
-its sources are cut off, so the registers only ever hold zero or a test
-vector that nothing reads. That removes 16,000 AND terms.
+The structure matches the function, so the excess lies in the mapping. The
+netlist has about 3.5 cells for each select, where one AO222 with a decoded
+select would do. Two rewrites of the slice were synthesized on their own
+with ``make synth UNITS=sx_shift_slice``, against 891 cells and 100 µm² for
+the slice as it stands. Decoding each level's three selects once per lane
+and forming each bit as one AND-OR of three terms gave 1,015 cells and
+110 µm². Leaving the four stage registers ungated in an unused column, which
+the function allows because such a column's input and output are gated and
+its sources are cut off, gave 1,031 cells and 109 µm². Neither rewrite was
+kept, and the excess was not traced further.
 
 Each node-processor lane needs, for the layered min-sum update, one adder
 for Q = P - R_old, one for P = Q + R_new, one offset subtraction, the two

@@ -56,12 +56,8 @@ module sx_shift_slice
   for (genvar k = 0; k < LEVELS; k++) begin : g_level
     post_t high_in;
     post_t low_in;
-    logic  high_pass;
-    logic  high_near_take;
-    logic  high_far_take;
-    logic  low_pass;
-    logic  low_near_take;
-    logic  low_far_take;
+    post_t high_source;
+    post_t low_source;
     post_t high_out;
     post_t low_out;
 
@@ -79,42 +75,30 @@ module sx_shift_slice
       assign low_in  = g_level[k-1].low_out;
     end
 
-    // Decode the level's selects once for the lane's bits. With the source
-    // cut off, neither source is taken and the level gives zero.
-    assign high_pass = !high_shift[k];
-    assign high_near_take = high_shift[k] && !high_none[k] && !high_far[k];
-    assign high_far_take = high_shift[k] && !high_none[k] && high_far[k];
-    assign low_pass = !low_shift[k];
-    assign low_near_take = low_shift[k] && !low_none[k] && !low_far[k];
-    assign low_far_take = low_shift[k] && !low_none[k] && low_far[k];
-
-    // Pick the bit, the near source or the far source
-    assign high_out = ({POST_W{high_pass}} & high_in) | ({POST_W{high_near_take}} & high_near[k]) |
-        ({POST_W{high_far_take}} & high_far_data[k]);
-    assign low_out = ({POST_W{low_pass}} & low_in) | ({POST_W{low_near_take}} & low_near[k]) |
-        ({POST_W{low_far_take}} & low_far_data[k]);
+    assign high_source = high_none[k] ? '0 : (high_far[k] ? high_far_data[k] : high_near[k]);
+    assign low_source = low_none[k] ? '0 : (low_far[k] ? low_far_data[k] : low_near[k]);
+    assign high_out = high_shift[k] ? high_source : high_in;
+    assign low_out = low_shift[k] ? low_source : low_in;
     assign high_tap[k] = high_in;
     assign low_tap[k] = low_in;
   end
 
-  // Register the stage boundaries. These are left ungated in an unused
-  // column, whose input and output are gated and whose sources are cut off.
-  // A leg receiver reads a source column only at the stage its beat loads.
+  // Register the stage boundaries
   always_ff @(posedge clk) begin
     if (load_first) begin
       high_first_q <= test_data;
       low_first_q  <= test_data;
     end else begin
-      high_first_q <= g_level[FIRST_CUT].high_out;
-      low_first_q  <= g_level[FIRST_CUT].low_out;
+      high_first_q <= used ? g_level[FIRST_CUT].high_out : '0;
+      low_first_q  <= used ? g_level[FIRST_CUT].low_out : '0;
     end
 
     if (load_second) begin
       high_second_q <= test_data_late;
       low_second_q  <= test_data_late;
     end else begin
-      high_second_q <= g_level[SECOND_CUT].high_out;
-      low_second_q  <= g_level[SECOND_CUT].low_out;
+      high_second_q <= used ? g_level[SECOND_CUT].high_out : '0;
+      low_second_q  <= used ? g_level[SECOND_CUT].low_out : '0;
     end
   end
 
