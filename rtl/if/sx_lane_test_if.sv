@@ -91,4 +91,25 @@ interface sx_lane_test_if
       output resp_data,
       output resp_flags
   );
+
+  // Shift network: sees the stimulus, returns nothing
+  modport shifter(
+      input active,
+      input group,
+      input valid,
+      input stage,
+      input rotate,
+      input data,
+      input np_op,
+      input start,
+      input leg,
+      input leg_self,
+      input leg_source,
+      input leg_level,
+      input leg_low,
+      input leg_far,
+      input beat_source,
+      input beat_level,
+      input beat_low
+  );
 endinterface

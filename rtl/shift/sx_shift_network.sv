@@ -8,7 +8,7 @@ module sx_shift_network
           sx_bank_if.datapath_in bank,
           sx_shift_if.network    shift,
           sx_repair_if.user      repair,
-          sx_lane_test_if.dut    test,
+          sx_lane_test_if.shifter test,
           sx_lanes_if.source     lanes
 );
 

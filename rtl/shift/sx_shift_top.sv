@@ -71,9 +71,6 @@ module sx_shift_top
   // The node processors answer group tests, so nothing does here
   assign test_if.np_op                 = '0;
   assign test_if.start                 = 1'b0;
-  assign test_if.resp_valid            = 1'b0;
-  assign test_if.resp_data             = '0;
-  assign test_if.resp_flags            = '0;
 
   sx_shift_network u_network (
       .clk   (clk),
@@ -81,7 +78,7 @@ module sx_shift_top
       .bank  (bank_if.datapath_in),
       .shift (shift_if.network),
       .repair(repair_if.user),
-      .test  (test_if.dut),
+      .test  (test_if.shifter),
       .lanes (lanes_if.source)
   );
 

@@ -133,7 +133,7 @@ module sx_ldpc_core
       .bank  (bank.datapath_in),
       .shift (shift.network),
       .repair(repair.user),
-      .test  (lane_test.dut),
+      .test  (lane_test.shifter),
       .lanes (lanes.source)
   );
 

@@ -75,7 +75,7 @@ module sx_seq_loop_tb;
       .bank  (bank_if.datapath_in),
       .shift (shift_if.network),
       .repair(repair_if.user),
-      .test  (shift_test_if.dut),
+      .test  (shift_test_if.shifter),
       .lanes (lanes_if.source)
   );
 

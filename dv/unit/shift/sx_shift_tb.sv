@@ -72,7 +72,7 @@ module sx_shift_tb;
       .bank  (bank_if.datapath_in),
       .shift (shift_if.network),
       .repair(repair_if.user),
-      .test  (test_if.dut),
+      .test  (test_if.shifter),
       .lanes (lanes_if.source)
   );
 
