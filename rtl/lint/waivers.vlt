@@ -45,6 +45,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/sx_check_if.sv" -match "*'req_cb'*"
 // and the sequencer matches layer reports by order.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/sx_np_if.sv" -match "*'p1_last'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/sx_np_if.sv" -match "*'done_slot'*"
+// The array registers the iteration-zero flag from its value a cycle ahead
+// (p1_next_iter0); p1_iter0 is kept for the array's checker.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/sx_np_if.sv" -match "*'p1_iter0'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/sx_lanes_if.sv" -match "*'valid'*"
 // Group tests rotate within 16 lanes and take the offset from bits 8:5.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/sx_lane_test_if.sv" -match "*'rotate'*"
