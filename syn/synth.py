@@ -21,11 +21,9 @@ LIB_GROUPS = ("AO", "INVBUF", "OA", "SEQ", "SIMPLE")
 MACROS = ("fakeregfile_128x64", "fakeram7_64x256")
 DONT_USE = ("*x1p*_ASAP7*", "*xp*_ASAP7*", "SDF*", "ICG*")
 # Nets a hierarchical run may report as driven twice, each with its reason.
-# The lane test response is driven by the array only, and the shift network's
-# modport outputs of it are left undriven.
-DRIVER_EXCEPTIONS = (
-    r"multiple conflicting drivers for sx_ldpc_core\.\\lane_test\.resp_(valid|data|flags)\b",
-)
+# None at present: only the array drives the lane test response, and the
+# shift network takes the interface through a modport without it.
+DRIVER_EXCEPTIONS = ()
 FIELDS = ("cells", "area_um2", "macros", "flops", "rom_bits", "arrival_ps", "slack_ps",
           "reg_slack_ps", "startpoint", "endpoint")
 

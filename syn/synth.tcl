@@ -119,11 +119,8 @@ yosys rename -wire
 hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 insbuf -buf BUFx2_ASAP7_75t_R A Y
 if {$hier} {
-  # The shift network and the array share the lane test interface through its
-  # dut modport, and only the array drives the response, so the shift
-  # network's response outputs are undriven ports on the array's nets. A
-  # hierarchical run therefore reports these nets as driven twice. The checks
-  # are written to check.rpt, and synth.py fails on any other problem.
+  # Write the checks of a hierarchical run to check.rpt, where synth.py fails
+  # on any problem that it does not list with a reason.
   write_rtlil $out/mapped.il
   tee -o $out/check.rpt check -mapped
 } else {
