@@ -48,6 +48,11 @@ hierarchy -check -top $top
 # end. A hierarchical run maps each module on its own, so no logic is shared or
 # removed across a module boundary.
 yosys proc
+
+# Keep the register copies that the RTL marks keep, one per group, from being
+# merged back into one flop
+setattr -set keep 1 a:keep %ci1 t:\$dff t:\$adff %u %i
+select -clear
 if {!$hier} {
   flatten
 }
