@@ -417,6 +417,14 @@ held back by one gate that drives a net into hundreds of instances:
      - 8,003
      - the shift amounts (``high_shift``, ``low_shift``), fanout 1,601
 
+The shift network has been changed since this run. The sequencer gives the
+rotation in the read issue cycle, one cycle before the column, as
+``next_rotate`` and ``next_odd_pass`` of ``sx_shift_if``, and the network
+reduces it in that cycle and registers it once per group. Every stage's level
+selects now come from a register of their own group, and the repair mode and
+the lifting size reach them only through registers that change between code
+blocks. The full core has not been synthesized again since this change.
+
 The worst path of the full core,
 at -10,888.9 ps, runs from ``p1_valid`` in the sequencer's issue stage
 through one ``AO21x1`` in the array that drives the offset input of all 400
@@ -587,8 +595,14 @@ cuts hold both networks, so a lane has 50 flops.
 
 The structure matches the function, so the excess lies in the mapping. The
 netlist has about 3.5 cells for each select, where one AO222 with a decoded
-select would do, although the worst path has 1,102 ps of slack. Which cells
-make up the excess was not measured, because the unit was not run again.
+select would do. Two rewrites of the slice were synthesized on their own
+with ``make synth UNITS=sx_shift_slice``, against 891 cells and 100 µm² for
+the slice as it stands. Decoding each level's three selects once per lane
+and forming each bit as one AND-OR of three terms gave 1,015 cells and
+110 µm². Leaving the four stage registers ungated in an unused column, which
+the function allows because such a column's input and output are gated and
+its sources are cut off, gave 1,031 cells and 109 µm². Neither rewrite was
+kept, and the excess was not traced further.
 
 Each node-processor lane needs, for the layered min-sum update, one adder
 for Q = P - R_old, one for P = Q + R_new, one offset subtraction, the two
