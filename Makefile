@@ -17,6 +17,19 @@ RTL_F        := rtl/sx_ldpc_inline.f
 
 include $(sort $(wildcard mk/*.mk))
 
+# make test runs its targets side by side in the order below, as long as their
+# weights (about the cores each one keeps busy) fit in TEST_JOBS and the machine
+# has TEST_MIN_FREE_MB of memory available. A target waits for the builds it
+# names in TEST_NEEDS. The lookaside bench waits for the inline bench as well,
+# so that the two large builds never run at the same time.
+TEST_JOBS        ?= 12
+TEST_MIN_FREE_MB ?= 3000
+TEST_FIRST       ?= tb-top-build test-mutants test-faults test-top test-lookaside-top
+TEST_NEEDS       ?= test-top:tb-top-build test-faults:tb-top-build \
+	test-lookaside-top:tb-top-build
+TEST_WEIGHTS     ?= tb-top-build:4 test-mutants:4 test-faults:4 test-top:4 \
+	test-lookaside-top:4
+
 # lint, elab and test may run side by side (make -j3), but each test target's
 # own prerequisites are built one at a time
 ifneq ($(MAKELEVEL),0)
@@ -47,11 +60,12 @@ lint:
 
 test:
 	@rm -rf $(RESULTS) && mkdir -p $(RESULTS)
-	@status=0; for t in $(TEST_TARGETS); do \
-		echo "== $$t"; start=$$(date +%s); \
-		$(MAKE) --no-print-directory $$t; echo $$? > $(RESULTS)/$$t.rc; \
-		echo "== $$t took $$(( $$(date +%s) - start )) s"; \
-	done; \
+	@status=0; \
+	$(PYTHON) scripts/run_targets.py --make "$(MAKE)" --results $(RESULTS) \
+		--targets "$(TEST_TARGETS)" --jobs $(TEST_JOBS) --first "$(TEST_FIRST)" \
+		--needs "$(TEST_NEEDS)" --weights "$(TEST_WEIGHTS)" --min-free-mb $(TEST_MIN_FREE_MB) \
+		--set "MUTANT_BASELINE_RESULTS=$(abspath $(RESULTS))" \
+		--set "MUTANT_BASELINE_TARGETS=$(TEST_TARGETS)" || status=1; \
 	$(PYTHON) scripts/test_summary.py --results $(RESULTS) \
 		--targets "$(TEST_TARGETS)" --known dv/known_issues.txt || status=1; \
 	exit $$status

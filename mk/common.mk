@@ -17,3 +17,10 @@ test-common:
 	@$(BUILD)/common/obj/sim +verilator+rand+reset+2 +verilator+seed+7 | tee $(BUILD)/common/run.log
 	@grep -E '^(PASS|FAIL) ' $(BUILD)/common/run.log > $(RESULTS)/test-common.txt || echo "FAIL fifo_random" > $(RESULTS)/test-common.txt
 	@! grep -q '^FAIL' $(RESULTS)/test-common.txt
+
+# Every Verilator build compiles through an object cache in the build folder,
+# so that a build whose C++ file and headers are unchanged (the Verilator
+# runtime, or the same testbench built by two targets or in a mutant copy)
+# reuses the object. The mutant copies inherit the folder from the environment.
+export OBJCACHE_DIR ?= $(abspath $(BUILD))/objcache
+export OBJCACHE     := $(PYTHON) $(abspath scripts/objcache.py)

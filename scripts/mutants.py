@@ -463,6 +463,10 @@ def run(args):
 
     targets = sorted({r["test_target"] for r in chosen})
     slices = core_slices(args.jobs)
+    if args.baseline_results:
+        reused = sorted(set(targets) & set(args.baseline_targets.split()))
+        log(f"baseline of {' '.join(reused) or 'no target'} taken from make test in "
+            f"{args.baseline_results}")
     log(f"baseline: {len(targets)} targets on an unchanged copy, then {len(chosen)} of "
         f"{len(rows)} rows, {args.jobs} at a time on cores {' '.join(slices)}, "
         f"{args.timeout} s wall-clock limit each")
@@ -478,6 +482,34 @@ def run(args):
     def release(cores):
         with lock:
             free.append(cores)
+
+    # A target that make test runs beside the table is its own baseline, because make
+    # test runs it on the same unchanged sources; its result is read once it is written
+    def reused_baseline(target):
+        results = pathlib.Path(args.baseline_results)
+        code_file = results / f"{target}.rc"
+        started = time.time()
+        while not code_file.exists() and time.time() - started < args.baseline_wait:
+            time.sleep(5)
+        if not code_file.exists():
+            record = {"target": target, "result": "fail", "failing": [], "reused": True,
+                      "reason": f"make test left no result within {args.baseline_wait} s",
+                      "seconds": round(time.time() - started)}
+            log(f"baseline {target:13s} fail ({record['reason']})")
+            return record
+        result_file = results / f"{target}.txt"
+        lines = result_file.read_text().splitlines() if result_file.exists() else []
+        lines = [l.strip() for l in lines if l.strip()]
+        status = int(code_file.read_text().strip() or "1")
+        result, reason = judge_baseline(target, status, lines, known)
+        record = {"target": target, "result": result, "reason": reason,
+                  "failing": sorted(failing_cases(lines)), "seconds": round(time.time() - started),
+                  "reused": True}
+        folder = build / "baseline" / target
+        folder.mkdir(parents=True, exist_ok=True)
+        (folder / "result.json").write_text(json.dumps(record) + "\n")
+        log(f"baseline {target:13s} {result}, taken from make test ({reason})")
+        return record
 
     def baseline_job(target):
         cores = claim()
@@ -515,11 +547,15 @@ def run(args):
         return record
 
     # Run the baseline first and the rows behind it on the same workers
+    shared = set(args.baseline_targets.split()) if args.baseline_results else set()
     with ThreadPoolExecutor(max_workers=len(slices)) as pool:
-        baseline_futures = [pool.submit(baseline_job, t) for t in targets]
+        baseline_futures = [pool.submit(baseline_job, t) for t in targets if t not in shared]
         row_futures = [(r, pool.submit(row_job, r)) for r in chosen]
         baseline = {f.result()["target"]: f.result() for f in baseline_futures}
         finished = [(r, f.result()) for r, f in row_futures]
+    for target in targets:
+        if target in shared:
+            baseline[target] = reused_baseline(target)
 
     # Judge every row against its own target's baseline
     report = []
@@ -553,7 +589,8 @@ def run(args):
 
     print("mutants: baseline on an unchanged copy")
     for target, b in sorted(baseline.items()):
-        print(f"  {target:13s} {b['result']:4s} {b['seconds']:>5} s  ({b['reason']})")
+        where = "  from make test" if b.get("reused") else ""
+        print(f"  {target:13s} {b['result']:4s} {b['seconds']:>5} s  ({b['reason']}){where}")
     print("mutants: rows")
     for line in report:
         print(f"  {line}")
@@ -606,6 +643,12 @@ def main():
     parser.add_argument("--ids", default="all")
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--baseline-results", default="",
+                        help="results folder of a make test that runs the baseline targets")
+    parser.add_argument("--baseline-targets", default="",
+                        help="targets of that make test whose results serve as the baseline")
+    parser.add_argument("--baseline-wait", type=int, default=7200,
+                        help="seconds to wait for make test to finish a baseline target")
     parser.add_argument("--id", help="row to retire")
     parser.add_argument("--reason", default="", help="why the row leaves the table")
     args = parser.parse_args()
