@@ -95,7 +95,8 @@ def main():
             finished[name] = code
             lock.notify_all()
 
-    log(f"{len(targets)} targets and {len(builds)} shared builds, {args.jobs} jobs at a time")
+    shared = [b for b in builds if b not in targets]
+    log(f"{len(targets)} targets and {len(shared)} shared builds, {args.jobs} jobs at a time")
     with lock:
         while pending or running:
             # Start the first target whose builds are done, in order, so that a
