@@ -383,6 +383,24 @@ def run_target(folder, target, timeout, cores):
     return status, [l.strip() for l in lines if l.strip()]
 
 
+def run_proof(folder, target, timeout, cores):
+    """Run a proof target in a copy; True when it passed, False when not, None on time-out."""
+    env = {k: v for k, v in os.environ.items()
+           if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
+    command = ["make", "--no-print-directory", target, f"BUILD={folder / 'build'}"]
+    if cores and shutil.which("taskset"):
+        command = ["taskset", "-c", cores] + command
+    with open(folder / "proof.log", "w") as output:
+        process = subprocess.Popen(command, cwd=folder, stdout=output, stderr=subprocess.STDOUT,
+                                   env=env, start_new_session=True)
+        try:
+            return process.wait(timeout=timeout) == 0
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return None
+
+
 def failing_cases(lines):
     return {l.split()[1] for l in lines if l.startswith("FAIL ") and len(l.split()) > 1}
 
@@ -449,6 +467,15 @@ def run(args):
     if len(waived) > WAIVERS_MAX:
         log(f"{len(waived)} rows are waived, at most {WAIVERS_MAX} are allowed")
         return 1
+
+    # Rows whose survival rests on a proof, run on the mutated copy after the test
+    proofs = {}
+    for item in args.proofs.split():
+        row_id, _, target = item.partition(":")
+        if not target:
+            log(f"proof entry {item!r} is not ID:TARGET")
+            return 1
+        proofs[row_id] = target
 
     # Find every row's line before anything runs
     located = {}
@@ -536,13 +563,19 @@ def run(args):
         else:
             cores = claim()
             started = time.time()
+            proof = proofs.get(row["id"])
+            proved = None
             try:
                 prepare_copy(folder, row, number)
                 status, lines = run_target(folder, row["test_target"], args.timeout, cores)
+
+                # Run the row's equivalence proof on the same mutated copy
+                if proof and status is not None:
+                    proved = run_proof(folder, proof, args.timeout, cores)
             finally:
                 release(cores)
-            record = {"id": row["id"], "status": status, "lines": lines,
-                      "seconds": round(time.time() - started)}
+            record = {"id": row["id"], "status": status, "lines": lines, "proof": proof,
+                      "proved": proved, "seconds": round(time.time() - started)}
         log(f"{row['id']} finished after {record['seconds']} s")
         return record
 
@@ -566,6 +599,13 @@ def run(args):
             base = baseline[row["test_target"]]
             record["result"], record["reason"] = judge(record["status"], record["lines"],
                                                        set(base["failing"]))
+            if record["result"] == "survived" and record.get("proof"):
+                if record["proved"]:
+                    record["result"] = "proved"
+                    record["reason"] = f"equivalent: make {record['proof']} passed on the mutated copy"
+                else:
+                    outcome = "timed out" if record["proved"] is None else "failed"
+                    record["reason"] = f"test passed, and make {record['proof']} {outcome}"
             if record["result"] == "survived" and row["waiver"].strip():
                 record["result"], record["reason"] = "waived", row["waiver"].strip()
         stored = {k: record[k] for k in ("id", "result", "reason", "seconds")}
@@ -577,7 +617,7 @@ def run(args):
         report.append(f"{row['id']} {row['unit']:8s} {row['class']:8s} {row['test_target']:13s} "
                       f"{record['result']:9s} {record['seconds']:>5} s  {where} {row['operator']} "
                       f"({record['reason']})")
-        status = "PASS" if record["result"] in ("killed", "waived") else "FAIL"
+        status = "PASS" if record["result"] in ("killed", "proved", "waived") else "FAIL"
         results.append(f"{status} mutant_{row['id']}")
 
     baseline_ok = all(b["result"] == "pass" for b in baseline.values())
@@ -649,6 +689,9 @@ def main():
                         help="targets of that make test whose results serve as the baseline")
     parser.add_argument("--baseline-wait", type=int, default=7200,
                         help="seconds to wait for make test to finish a baseline target")
+    parser.add_argument("--proofs", default="",
+                        help="ID:TARGET pairs; a row that survives its test is proved equivalent "
+                             "when make TARGET passes on its copy")
     parser.add_argument("--id", help="row to retire")
     parser.add_argument("--reason", default="", help="why the row leaves the table")
     args = parser.parse_args()

@@ -14,8 +14,11 @@ module sx_harq_ctx_chk
     input logic snap_room,
     input logic commit_ready,
     input logic [SLOTS-1:0] pending,
-    input logic [SLOTS-1:0] committed_valid
+    input logic [SLOTS-1:0] committed_valid,
+    input slot_t slot
 );
+
+  logic [SLOTS-1:0] new_written;
 
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |-> !ready && !commit_ready);
@@ -36,6 +39,22 @@ module sx_harq_ctx_chk
       !rst_n
   ) |-> (pending == '0) && (committed_valid == '0));
 
+
+  // Mark the slots whose new-data flag was written since reset
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      new_written <= '0;
+    end else if (start) begin
+      new_written[slot] <= 1'b1;
+    end
+  end
+
+  // The new-data flag (pend_new) is read only while its slot is pending, and a
+  // start writes it, so its reset value is never seen. make proof-harq-ctx
+  // proves the same expression by induction.
+  a_pend_new_written :
+  assert property (@(posedge clk) disable iff (!rst_n) (pending & ~new_written) == '0);
+
 endmodule
 
 bind sx_harq_ctx sx_harq_ctx_chk u_sx_harq_ctx_chk (
@@ -50,5 +69,6 @@ bind sx_harq_ctx sx_harq_ctx_chk u_sx_harq_ctx_chk (
     .snap_room      (snap_in_ready),
     .commit_ready   (commit.ready),
     .pending        (pending),
-    .committed_valid(committed_valid)
+    .committed_valid(committed_valid),
+    .slot           (ctx.slot)
 );
