@@ -383,6 +383,24 @@ def run_target(folder, target, timeout, cores):
     return status, [l.strip() for l in lines if l.strip()]
 
 
+def run_proof(folder, target, timeout, cores):
+    """Run a proof target in a copy; True when it passed, False when not, None on time-out."""
+    env = {k: v for k, v in os.environ.items()
+           if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
+    command = ["make", "--no-print-directory", target, f"BUILD={folder / 'build'}"]
+    if cores and shutil.which("taskset"):
+        command = ["taskset", "-c", cores] + command
+    with open(folder / "proof.log", "w") as output:
+        process = subprocess.Popen(command, cwd=folder, stdout=output, stderr=subprocess.STDOUT,
+                                   env=env, start_new_session=True)
+        try:
+            return process.wait(timeout=timeout) == 0
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return None
+
+
 def failing_cases(lines):
     return {l.split()[1] for l in lines if l.startswith("FAIL ") and len(l.split()) > 1}
 
@@ -450,6 +468,15 @@ def run(args):
         log(f"{len(waived)} rows are waived, at most {WAIVERS_MAX} are allowed")
         return 1
 
+    # Rows whose survival rests on a proof, run on the mutated copy after the test
+    proofs = {}
+    for item in args.proofs.split():
+        row_id, _, target = item.partition(":")
+        if not target:
+            log(f"proof entry {item!r} is not ID:TARGET")
+            return 1
+        proofs[row_id] = target
+
     # Find every row's line before anything runs
     located = {}
     for row in chosen:
@@ -463,6 +490,10 @@ def run(args):
 
     targets = sorted({r["test_target"] for r in chosen})
     slices = core_slices(args.jobs)
+    if args.baseline_results:
+        reused = sorted(set(targets) & set(args.baseline_targets.split()))
+        log(f"baseline of {' '.join(reused) or 'no target'} taken from make test in "
+            f"{args.baseline_results}")
     log(f"baseline: {len(targets)} targets on an unchanged copy, then {len(chosen)} of "
         f"{len(rows)} rows, {args.jobs} at a time on cores {' '.join(slices)}, "
         f"{args.timeout} s wall-clock limit each")
@@ -478,6 +509,34 @@ def run(args):
     def release(cores):
         with lock:
             free.append(cores)
+
+    # A target that make test runs beside the table is its own baseline, because make
+    # test runs it on the same unchanged sources; its result is read once it is written
+    def reused_baseline(target):
+        results = pathlib.Path(args.baseline_results)
+        code_file = results / f"{target}.rc"
+        started = time.time()
+        while not code_file.exists() and time.time() - started < args.baseline_wait:
+            time.sleep(5)
+        if not code_file.exists():
+            record = {"target": target, "result": "fail", "failing": [], "reused": True,
+                      "reason": f"make test left no result within {args.baseline_wait} s",
+                      "seconds": round(time.time() - started)}
+            log(f"baseline {target:13s} fail ({record['reason']})")
+            return record
+        result_file = results / f"{target}.txt"
+        lines = result_file.read_text().splitlines() if result_file.exists() else []
+        lines = [l.strip() for l in lines if l.strip()]
+        status = int(code_file.read_text().strip() or "1")
+        result, reason = judge_baseline(target, status, lines, known)
+        record = {"target": target, "result": result, "reason": reason,
+                  "failing": sorted(failing_cases(lines)), "seconds": round(time.time() - started),
+                  "reused": True}
+        folder = build / "baseline" / target
+        folder.mkdir(parents=True, exist_ok=True)
+        (folder / "result.json").write_text(json.dumps(record) + "\n")
+        log(f"baseline {target:13s} {result}, taken from make test ({reason})")
+        return record
 
     def baseline_job(target):
         cores = claim()
@@ -504,22 +563,32 @@ def run(args):
         else:
             cores = claim()
             started = time.time()
+            proof = proofs.get(row["id"])
+            proved = None
             try:
                 prepare_copy(folder, row, number)
                 status, lines = run_target(folder, row["test_target"], args.timeout, cores)
+
+                # Run the row's equivalence proof on the same mutated copy
+                if proof and status is not None:
+                    proved = run_proof(folder, proof, args.timeout, cores)
             finally:
                 release(cores)
-            record = {"id": row["id"], "status": status, "lines": lines,
-                      "seconds": round(time.time() - started)}
+            record = {"id": row["id"], "status": status, "lines": lines, "proof": proof,
+                      "proved": proved, "seconds": round(time.time() - started)}
         log(f"{row['id']} finished after {record['seconds']} s")
         return record
 
     # Run the baseline first and the rows behind it on the same workers
+    shared = set(args.baseline_targets.split()) if args.baseline_results else set()
     with ThreadPoolExecutor(max_workers=len(slices)) as pool:
-        baseline_futures = [pool.submit(baseline_job, t) for t in targets]
+        baseline_futures = [pool.submit(baseline_job, t) for t in targets if t not in shared]
         row_futures = [(r, pool.submit(row_job, r)) for r in chosen]
         baseline = {f.result()["target"]: f.result() for f in baseline_futures}
         finished = [(r, f.result()) for r, f in row_futures]
+    for target in targets:
+        if target in shared:
+            baseline[target] = reused_baseline(target)
 
     # Judge every row against its own target's baseline
     report = []
@@ -530,6 +599,13 @@ def run(args):
             base = baseline[row["test_target"]]
             record["result"], record["reason"] = judge(record["status"], record["lines"],
                                                        set(base["failing"]))
+            if record["result"] == "survived" and record.get("proof"):
+                if record["proved"]:
+                    record["result"] = "proved"
+                    record["reason"] = f"equivalent: make {record['proof']} passed on the mutated copy"
+                else:
+                    outcome = "timed out" if record["proved"] is None else "failed"
+                    record["reason"] = f"test passed, and make {record['proof']} {outcome}"
             if record["result"] == "survived" and row["waiver"].strip():
                 record["result"], record["reason"] = "waived", row["waiver"].strip()
         stored = {k: record[k] for k in ("id", "result", "reason", "seconds")}
@@ -541,7 +617,7 @@ def run(args):
         report.append(f"{row['id']} {row['unit']:8s} {row['class']:8s} {row['test_target']:13s} "
                       f"{record['result']:9s} {record['seconds']:>5} s  {where} {row['operator']} "
                       f"({record['reason']})")
-        status = "PASS" if record["result"] in ("killed", "waived") else "FAIL"
+        status = "PASS" if record["result"] in ("killed", "proved", "waived") else "FAIL"
         results.append(f"{status} mutant_{row['id']}")
 
     baseline_ok = all(b["result"] == "pass" for b in baseline.values())
@@ -553,7 +629,8 @@ def run(args):
 
     print("mutants: baseline on an unchanged copy")
     for target, b in sorted(baseline.items()):
-        print(f"  {target:13s} {b['result']:4s} {b['seconds']:>5} s  ({b['reason']})")
+        where = "  from make test" if b.get("reused") else ""
+        print(f"  {target:13s} {b['result']:4s} {b['seconds']:>5} s  ({b['reason']}){where}")
     print("mutants: rows")
     for line in report:
         print(f"  {line}")
@@ -606,6 +683,15 @@ def main():
     parser.add_argument("--ids", default="all")
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--baseline-results", default="",
+                        help="results folder of a make test that runs the baseline targets")
+    parser.add_argument("--baseline-targets", default="",
+                        help="targets of that make test whose results serve as the baseline")
+    parser.add_argument("--baseline-wait", type=int, default=7200,
+                        help="seconds to wait for make test to finish a baseline target")
+    parser.add_argument("--proofs", default="",
+                        help="ID:TARGET pairs; a row that survives its test is proved equivalent "
+                             "when make TARGET passes on its copy")
     parser.add_argument("--id", help="row to retire")
     parser.add_argument("--reason", default="", help="why the row leaves the table")
     args = parser.parse_args()
