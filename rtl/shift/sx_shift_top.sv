@@ -6,6 +6,8 @@ module sx_shift_top
     input  logic                                          clk,
     input  logic                                          rst_n,
     input  logic        [         LANES-1:0][ POST_W-1:0] bank_rd_data,
+    input  logic        [       SHIFT_W-1:0]              shift_next_rotate,
+    input  logic                                          shift_next_odd_pass,
     input  logic                                          shift_valid,
     input  logic        [       SHIFT_W-1:0]              shift_rotate,
     input  zc_t                                           shift_zc,
@@ -38,6 +40,8 @@ module sx_shift_top
 
   // Connect the flat ports
   assign bank_if.rd_data               = bank_rd_data;
+  assign shift_if.next_rotate          = shift_next_rotate;
+  assign shift_if.next_odd_pass        = shift_next_odd_pass;
   assign shift_if.valid                = shift_valid;
   assign shift_if.rotate               = shift_rotate;
   assign shift_if.zc                   = shift_zc;
@@ -67,9 +71,6 @@ module sx_shift_top
   // The node processors answer group tests, so nothing does here
   assign test_if.np_op                 = '0;
   assign test_if.start                 = 1'b0;
-  assign test_if.resp_valid            = 1'b0;
-  assign test_if.resp_data             = '0;
-  assign test_if.resp_flags            = '0;
 
   sx_shift_network u_network (
       .clk   (clk),
@@ -77,7 +78,7 @@ module sx_shift_top
       .bank  (bank_if.datapath_in),
       .shift (shift_if.network),
       .repair(repair_if.user),
-      .test  (test_if.dut),
+      .test  (test_if.shifter),
       .lanes (lanes_if.source)
   );
 
