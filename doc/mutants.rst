@@ -156,6 +156,16 @@ more. ``make test`` runs the table as its target ``test-mutants``, whose
 ``FAIL`` lines count like those of any other target, so a surviving row fails
 the run unless ``dv/known_issues.txt`` lists it.
 
+Under ``make test`` the baseline of a unit target is not run again on a
+copy. It is read from that target's own result in the same run, because
+the target has just run on the same RTL. ``make mutants`` on its own still
+runs every baseline on a copy.
+
+A row named in ``MUTANT_PROOFS`` (``mk/mutants.mk``) that survives its test
+is then given a proof on the same mutated copy. When the proof passes, the
+row is reported as ``proved``, a pass. A failed or unfinished proof leaves
+the row a survivor.
+
 Rows that needed work
 ---------------------
 
@@ -252,6 +262,9 @@ again against that baseline.
    * - survived
      - 14 19 30
 
+Since that run, row 14 is killed by a store checker assertion and row 30 is
+proved, as described below, and row 19 still survives.
+
 The run time of each row is in ``build/mutants/report.txt``. Under the load
 above, rows took 48 s (row 03) to 903 s, and 30 minutes for row 06 in the
 second run.
@@ -264,8 +277,8 @@ was proved with eqy: the run on ``sx_front_calc_cover`` finished its
 partition step but not its proofs within 15 minutes, and the run on
 ``sx_shift_top`` did not finish reading and preparing the design.
 
-Rows 14, 19 and 30 change a reset value. Row 14 is now killed, and rows 19
-and 30 survive:
+Rows 14, 19 and 30 change a reset value. Row 14 is now killed, row 30 is
+proved and row 19 survives:
 
 - Row 14 resets ``sweep.bank_waiting`` in ``sx_llr_store`` to 1, so the store
   reports a waiting bank for one cycle after reset. Both banks are free after
@@ -273,15 +286,18 @@ and 30 survive:
   cycle after reset (``a_bank_waiting_after_reset``). ``make mutants
   MUTANT_IDS="14 19"`` killed row 14 on that assertion in ``test-store``
   (120 s) and row 19 survived (403 s).
-- Row 19 resets ``read_bank_q`` in ``sx_llr_store`` to 1, which changes only
-  the read data shown before the first read after reset, a value that no
-  reader samples.
+- Row 19 resets ``read_bank_q`` in ``sx_llr_store`` to 1. The register only
+  picks which bank's written flag and data form the read data, both banks'
+  flags reset to zero, and a flag is set only by a read of its bank, which
+  sets ``read_bank_q`` in the same cycle, so the row changes no output.
 - Row 30 resets ``pend_new`` in ``sx_harq_ctx`` to 1. The flag is read only
   while its slot is pending, and it is written whenever the slot becomes
-  pending, so the reset value cannot be seen.
+  pending, so the reset value cannot be seen. ``make proof-harq-ctx``
+  proves by k-induction (depth 3, SymbiYosys) that no pending slot still
+  holds its flag from reset, and the same property is a concurrent assertion
+  in the context table's checker (``a_pend_new_written``). The runner runs
+  the proof on the copy of row 30 after its test passes.
 
-Rows 19 and 30 look equivalent under the interface, but a combinational
-equivalence check would see row 19's different output in the first cycle,
-and row 30 needs an inductive proof. All three stay open in
-``dv/known_issues.txt`` until they get a test or a proof, so ``make
-mutants`` exits non-zero.
+No eqy run has been made for row 19. The argument is sequential, so the
+flags and read registers would have to be left unmatched, and both waivers
+are taken. It stays open in ``dv/known_issues.txt``.

@@ -56,11 +56,13 @@ smoke suite and the first case of the base graph 1, base graph 2 and HARQ
 error suites against the reference model, ring wrap, a full descriptor ring,
 a full completion ring, result buffers too small for their packets, SLVERR on
 a descriptor, an LLR, a result and a completion access, reset in
-mid-traffic, and an access on each port in the first cycle after reset.
+mid-traffic, an access on each port in the first cycle after reset, a
+soft-buffer read error in mid-job, and a lane fault forced from the
+testbench that a sweep finds, with the abort, cancellation, resubmission and
+spare repair through the rings.
 `make test-lookaside-top-long` runs the whole base graph 1, base graph 2 and
 HARQ error suites on it, outside CI. The test of its DMA edge
-(`make test-lookaside`) runs against a behavioural core, and
-`make test-lookaside-decode` (outside CI) is the designer's own decode check.
+(`make test-lookaside`) runs against a behavioural core.
 
 Working and tested (`make test` unless noted):
 - job front end (`test-front`, `test-front-multiplier`): the register map,
@@ -95,7 +97,10 @@ Working and tested (`make test` unless noted):
   (EPOCH_CLOSE between pushes, a held result stream, held write responses).
   Each group test drives the group's own columns and then the shift
   network's cross-group legs into it, and a second sub-test charges a failing
-  leg to its source group or to its receiver;
+  leg to its source group or to its receiver. A bank step writes a reserved
+  row of one LLR store bank through the load and decode legs and reads it
+  back, with the two banks tested in turn (`test-faults` zc384/spare_bank_write,
+  spare_bank_load and spare_bank_ram1);
 - the generated base-graph, lifting-size, CRC and layer-order tables, read
   back through the ROMs and compared with py3gpp (`test-rom`);
 - the bit-exact reference model against py3gpp (`test-model`);
@@ -107,7 +112,9 @@ Working and tested (`make test` unless noted):
 - the lookaside variant (`test-lookaside`, `test-lookaside-top`): ring
   reader, LLR reader, result and completion writer and host arbiter, with
   the host memory modelled by the AXI memory BFM (random latency, reads of
-  one ID in order, SLVERR on chosen beats).
+  one ID in order, SLVERR on chosen beats), IRQ_STATUS RESULT, COMMIT and
+  ABORT raised only after the completion entry's OKAY write response, and
+  the LLR read error in JOB_STATUS word 0 bit 21 (`test-lookaside`).
 
 ## Results
 
@@ -170,8 +177,8 @@ only:
 |---|---|---|
 | top level, new data, E = 2 Ncb' (`make test-top`, suite `intake`) | 63.73 | 63.73 |
 | top level, rv 2 retransmissions, E = 2 Ncb' (`make test-top`) | 63.79 | 63.79 |
-| lookaside, new data, host reads after 200 cycles (`make test-lookaside-top`) | 63.89 | 63.89 |
-| lookaside, rv 2 retransmissions (`make test-lookaside-top`) | 38.51 | 38.40 |
+| lookaside, new data, at the core's LLR input, host reads after 200 cycles (`make test-lookaside-top`) | 63.74 | 63.76 |
+| lookaside, rv 2 retransmissions (`make test-lookaside-top`) | 63.79 | 63.79 |
 | intake and rate recovery (`make test-raterec`) | 63.02 to 63.54 | not applicable |
 | combiner, new data, E = Ncb (`make test-harq`) | 63.28 | 50.69 |
 | combiner, retransmission, E = Ncb (`make test-harq`) | 61.14 | 51.01 |
@@ -181,8 +188,9 @@ The inline top-level streams time six jobs, 906,288 LLRs, of low-rate code
 blocks with E = 2 Ncb', for which the decode loop is not the bottleneck. The
 first transmissions ahead of the timed retransmissions have the same E, and
 that case runs all its jobs in one epoch. The lookaside streams run the same
-cases with the LLRs read from host memory after 200 cycles; why their
-retransmission case falls to 38.5 has not been found.
+cases with the LLRs read from host memory after 200 cycles, every job
+queued before CTRL.ENABLE is set, timed at the core's LLR input as on the
+inline top.
 
 Fixed-point loss at 10 % BLER, 8 iterations, 1,000 blocks a point, model
 minus py3gpp's floating-point layered decoder (`make fxloss`, outside CI, not
@@ -207,12 +215,15 @@ Online test and repair:
 | Quantity | Measured | Target | Make target |
 |---|---|---|---|
 | groups whose real shift network and array reproduce the stored signature, spare included | 25 of 25 | 25 | `test-faults` |
-| sweep time, real units | 19,231 cycles at 73.3 % decoder load | 250,000 cycles at 75 % load | `test-faults` |
-| sweep time, behavioural neighbours | 62,818 cycles at 78.0 % load | 250,000 cycles at 75 % load | `test-online` |
-| collapsed stuck-at faults detected in one lane and its shifter slice | 69.44 % of 7,788 (70.16 % without 40 leg bits that have no source in the array) | 95 % | `faultsim`, outside CI |
+| sweep time, real units | 19,690 cycles at 71.5 % decoder load | 250,000 cycles at 75 % load | `test-faults` |
+| sweep time, behavioural neighbours | 38,879 cycles at 79.2 % load | 250,000 cycles at 75 % load | `test-online` |
+| collapsed stuck-at faults detected in one lane and its shifter slice | 69.40 % of 7,788 (70.12 % without 40 leg bits that have no source in the array) | 95 % | `faultsim`, outside CI |
 
-A group test holds the array for 190 to 201 cycles, and a sweep of the 25
-groups with the decoder idle takes 5,143 cycles.
+The bank step adds 17 cycles to each group test, during which the store
+takes no column, and a sweep of the 25 groups with the decoder idle takes
+5,569 cycles (`test-faults`). The sweep case of `test-faults` reached
+71.5 % decoder load, below the stated 75 %, so its figure is not yet
+measured as the requirement states it.
 
 Synthesis estimate at the slow corner before placement, 3,000 ps clock
 (`make synth`, outside CI; details in `doc/implementation.rst`). The full
@@ -278,7 +289,7 @@ make -j3 lint elab test
 so that lint and elab run beside the tests, and prints the run time of each
 target. Outside CI: `make test-top-long`
 (longer random runs and the largest transport blocks),
-`make test-lookaside-top-long` and `make test-lookaside-decode`, `make schedule`
+`make test-lookaside-top-long`, `make schedule`
 (layer orders and their stall report), `make tables`, `make fxloss`,
 `make faultsim`, `make synth`, `make pnr` and `make model` (protocol models
 with rumur).
@@ -288,14 +299,7 @@ with rumur).
 Every failing case is listed in `dv/known_issues.txt` with its reason. In
 summary:
 
-- A stuck bit on one lane's LLR store write data passes every group test
-  (`test-faults` zc384/spare_bank_write), so an epoch commits wrong decoded
-  bits. The group test drives the shift network and the cross-group legs
-  but does not yet write its responses into the bank and read them back.
-  That needs a test write from the array and a reserved row in the store,
-  which are designed (review row R4-6) and not built. This is known data
-  corruption after a lane defect.
-- Test quality is 69.44 % against 95 % (`make faultsim`). Most undetected
+- Test quality is 69.40 % against 95 % (`make faultsim`). Most undetected
   faults lie in the lane's check-state flops, their slot selects and the
   logic behind them, which the stored program never observes from a known
   state. The recording of the group test (`dv/tb/sx_fault_record.sv`) also
@@ -316,9 +320,13 @@ summary:
   E = Ncb = 25,344 writes 400 beats for 396 beats of LLRs, which bounds the
   combine at 63.36 LLRs a clock, and with 20 % of write cycles refused at
   50.7; new data reaches 50.69 there. The intake was reworked twice.
-- The lookaside retransmission intake case reaches only 38.5 LLRs a clock
-  since the inline intake suite it follows changed; the cause has not been
-  found. Lookaside new data reaches 63.89.
+- With CTRL.ENABLE set before a stream's descriptors are written, the
+  lookaside block reads eight descriptors ahead and then one at a time at
+  the host read latency, so the core closes the epoch after nine of the
+  twelve jobs of the retransmission intake case, and the first
+  retransmission of the next epoch waits for a commit (38.51 LLRs a clock,
+  `make test-lookaside-top-long`, intake/stream). The spec allows the early
+  close.
 - The layer-order ROM holds 135,706 bits in gates with the gapped orders,
   up from 120,774.
 - Synthesis of the full core (`make synth UNIT=sx_ldpc_inline`, before
@@ -330,16 +338,18 @@ summary:
   changes, and the lane still keeps 123 flops where about 90 would do. No
   layout has completed (`make pnr`) and no gate-level simulation was run.
   Coverage and formal proofs are not built yet.
-- Mutants (`test-mutants`): rows 14 and 19 (reset values in the LLR store
-  that no test observes) and 30 (a reset value in the context table that
-  cannot be seen) survive and are listed. Rows 28 and 31 are waived as
+- Mutants (`test-mutants`): row 19 (a reset value in the LLR store that
+  changes no output) survives and is listed, without an eqy proof. Row 14 is
+  killed by a store checker assertion on the first cycle after reset. Row 30
+  is proved equivalent by `make proof-harq-ctx` (SymbiYosys, k-induction),
+  which the runner runs on the mutated copy. Rows 28 and 31 are waived as
   equivalent by argument, because eqy did not finish on them.
-- Lookaside variant: an LLR read error sets the short-packet flag in the
-  result buffer and completion entry but not in JOB_STATUS, because the
-  core's LLR stream carries no error with a beat. IRQ_STATUS.RESULT, COMMIT
-  and ABORT rise when a packet leaves the core, before its completion entry
-  is in host memory. No lookaside case forces a lane fault, so abort entries
-  and resubmission through the ring are not exercised at its top level.
+- Lookaside variant: only a stuck node-processor result bit is forced at
+  its top level (lane_fault/spare in `make test-lookaside-top`,
+  lane_fault_retx in `make test-lookaside-top-long`). The LLR read error in
+  JOB_STATUS is kept per handle with a push sequence bit, and no test
+  reaches the case of a cancelled job's packet ending after its handle was
+  pushed again.
 - Several unit tests compare against a Python reference written by the same
   designer as the RTL. The reference model, the top-level testbenches and
   the fault tests were written from the specification.
