@@ -417,13 +417,33 @@ held back by one gate that drives a net into hundreds of instances:
      - 8,003
      - the shift amounts (``high_shift``, ``low_shift``), fanout 1,601
 
-The shift network has been changed since this run. The sequencer gives the
-rotation in the read issue cycle, one cycle before the column, as
-``next_rotate`` and ``next_odd_pass`` of ``sx_shift_if``, and the network
-reduces it in that cycle and registers it once per group. Every stage's level
-selects now come from a register of their own group, and the repair mode and
-the lifting size reach them only through registers that change between code
-blocks. The full core has not been synthesized again since this change.
+The array and the shift network have been changed since this run. In the
+array, every control that reaches the lanes (offset, valid, fresh layer,
+iteration zero, enable, sign valid and the store and parity slots) leaves a
+register in each ``sx_np_group``, loaded from its value a cycle ahead, and
+the offset is chosen by whether a group test runs, not by the beat's valid.
+The index and slot are picked in each group from ``np.p1_index`` and
+``np.p1_slot``, which reach the 25 groups unregistered.
+
+In the shift network, the sequencer gives the rotation in the read issue
+cycle, one cycle before the column, as ``next_rotate`` and ``next_odd_pass``
+of ``sx_shift_if``, and the network reduces it in that cycle and registers
+it once per group for all three stages. The repair mode and the lifting size
+reach it only through registers that change between code blocks. In a group
+test the first stage's selects still come from the test engine's rotation
+and beat fields without a register of the group.
+
+Yosys merges flops that have the same inputs, which would fold the copies
+of each group back into one flop that drives every lane. The copies are
+declared ``(* keep *)`` in the RTL, and ``syn/synth.tcl`` marks the flops
+that drive such a signal keep before the first ``opt``. With this,
+``make synth UNIT=sx_shift_top`` gives 369,660 cells, 22,686 flops (21,678
+without the keep), 42,167 µm² and a worst slack of 785.5 ps (register to
+register 1,737.1 ps), with Yosys 16 minutes and OpenSTA 3 minutes. The
+array alone (``make synth UNIT=sx_np_top``) gave 651,615 cells and a worst
+slack of -8,945.2 ps before its change, on the lane index (``a_index[1]``,
+1,625 load pins), and its run after the change was stopped by the one-hour
+limit on a loaded machine.
 
 The worst path of the full core,
 at -10,888.9 ps, runs from ``p1_valid`` in the sequencer's issue stage
