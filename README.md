@@ -287,7 +287,17 @@ make -j3 lint elab test
 `dv/known_issues.txt` are reported but do not fail the run. CI runs
 `.ci/run`, which installs what it needs and calls `make -j3 lint elab test`,
 so that lint and elab run beside the tests, and prints the run time of each
-target. Outside CI: `make test-top-long`
+step and target. `make test` runs its targets side by side
+(`scripts/run_targets.py`, `TEST_JOBS`), starts none while less than
+`TEST_MIN_FREE_MB` of memory is available, and builds the inline top-level
+testbench once for `test-top` and `test-faults`. Every Verilator build
+compiles through an object cache in `build/objcache`
+(`scripts/objcache.py`), so an unchanged C++ file compiles once per run,
+the mutant copies included, and under `make test` the mutant baseline of a
+unit target is that target's own result. `.ci/run` on a clean clone took
+29.2 minutes on this 8-core machine (`make -j3 lint elab test` 1,747 s,
+with a full-core synthesis running beside it), against the half-hour
+aim. Outside CI: `make test-top-long`
 (longer random runs and the largest transport blocks),
 `make test-lookaside-top-long`, `make schedule`
 (layer orders and their stall report), `make tables`, `make fxloss`,
@@ -353,10 +363,9 @@ summary:
 - Several unit tests compare against a Python reference written by the same
   designer as the RTL. The reference model, the top-level testbenches and
   the fault tests were written from the specification.
-- `make -j3 lint elab test` took 42.6 minutes of wall time on this 8-core
-  machine (`.ci/run`, lint 320 s and elab 377 s beside the tests, mutants
-  728 s, lookaside top-level suites 300 s, fault cases 522 s), against the
-  half-hour aim.
+- The object cache of the Verilator builds (`scripts/objcache.py`) is a
+  script of the project's own, where the standard tool (ccache) is not
+  installed on this machine.
 
 ## Packages
 
