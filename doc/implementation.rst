@@ -324,7 +324,93 @@ passes were dropped) used the file list of that time.
      -
      - ``make synth UNITS=sx_ldpc_inline SYN_MEMORY_GB=12 SYN_TIME_LIMIT_H=2``
 
-The hierarchical run of the full core (``make synth UNIT=sx_ldpc_inline``,
+The second hierarchical run of the full core (``make synth
+UNIT=sx_ldpc_inline SYN_TIME_LIMIT_H=2``, on main after the array, shift
+network, store and sequencer timing changes and the bank step) gave
+1,620,314 cells, 156,500 flops, 527 macros, 418,522 µm² and a worst slack of
+-1,554.4 ps. Yosys took 46 minutes at a peak of 1.8 GB and OpenSTA 7 minutes
+at a peak of 6.1 GB. An earlier try of the same run under a heavy machine
+load was stopped by the default one-hour limit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Cells
+     - Flops
+     - Macros
+     - Area (µm²)
+     - Worst slack (ps)
+   * - ``u_front`` (``sx_job_front``)
+     - 71,406
+     - 12,867
+     - 9
+     - 12,555
+     - 947.1
+   * - ``u_intake`` (``sx_llr_intake``)
+     - 61,145
+     - 9,665
+     - 0
+     - 8,997
+     - 1,140.5
+   * - ``u_raterec`` (``sx_rate_recovery``)
+     - 77,857
+     - 7,651
+     - 64
+     - 27,100
+     - 1,036.7
+   * - ``u_combiner`` (``sx_harq_combiner``)
+     - 183,269
+     - 27,921
+     - 36
+     - 34,414
+     - 1,216.9
+   * - ``u_store`` (``sx_llr_store``)
+     - 95,137
+     - 8,592
+     - 252
+     - 80,608
+     - 1,770.8
+   * - ``u_seq`` (``sx_layer_seq``)
+     - 61,007
+     - 5,736
+     - 0
+     - 7,357
+     - 1,780.3
+   * - ``u_shift`` (``sx_shift_network``)
+     - 369,709
+     - 22,686
+     - 0
+     - 42,159
+     - 1,754.8
+   * - ``u_array`` (``sx_np_array``)
+     - 625,904
+     - 51,085
+     - 162
+     - 194,164
+     - -1,554.4
+   * - ``u_output`` (``sx_crc_output``)
+     - 60,659
+     - 8,820
+     - 4
+     - 9,400
+     - 1,576.8
+   * - ``u_online`` (``sx_online_test``)
+     - 14,151
+     - 1,469
+     - 0
+     - 1,760
+     - 1,944.7
+
+Every unit meets the clock except the array, whose 813 failing endpoints
+are the address pins of its check-store macros. The address select
+(``check_read ? np.p1_next_row : row_q[store_slot]``) takes its select from
+the sequencer's ``p1_next_valid``, and its two gates each drive 58 to 66
+macro address pins, so the path arrives at 4,504.4 ps. Registering the
+address beside each macro group, fed a cycle early as in the LLR store,
+would remove it. It is listed as the one miss after two attempts.
+
+The first hierarchical run of the full core (``make synth UNIT=sx_ldpc_inline``,
 on main of 2026-12-20 before the store, array and sequencer timing changes)
 mapped 96 unique modules for 1,454 instances. Its units, timed in the
 stitched netlist:
@@ -931,11 +1017,10 @@ These checks of the layout were not run or have no result:
 - No unit has passed ``make pnr``. Routing completion, router DRC and the
   setup and hold slack at the WC and BC corners have not been measured on any
   unit, so the clock target has not been met on a layout.
-- The full core (``sx_ldpc_inline``) and the node-processor array
-  (``sx_np_top``) have not finished synthesis, so the full-size design has
-  not been synthesized or timed (see above).
-- The LLR store fails the estimate on its macro address nets, and the fix
-  has not been made.
+- The full core is synthesized and timed only hierarchically, before
+  placement, and misses the clock on the array's check-store address
+  (-1,554.4 ps, see above). The flattened full core and the flattened array
+  (``sx_np_top``) have not finished synthesis.
 - The synthesized netlist has not been simulated in Icarus from X, and no
   top-level test has run on it. The platform's Verilog model of
   ``fakeregfile_128x64`` has the ports of a single-port RAM (``addr_in``,

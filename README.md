@@ -230,25 +230,31 @@ Synthesis estimate at the slow corner before placement, 3,000 ps clock
 core is synthesized hierarchically: each unique module is mapped once (the
 400 lanes are one `sx_np_lane`) and OpenSTA times the stitched netlist, so
 paths that cross unit boundaries are timed too. The full-core run used main
-from before the store, lane and sequencer timing changes and before the
-cross-group leg test; the units changed since were run again on their own
-where the table says so.
+after the array, shift network, store and sequencer timing changes and the
+bank step; the lane and the lookaside units were run on their own.
 
 | Unit | Cells | Macros | Area (µm²) | Worst slack (ps) | Run |
 |---|---|---|---|---|---|
-| sx_job_front | 71,212 | 9 | 12,524 | 1,008.7 | in the full core |
-| sx_llr_intake | 60,538 | 0 | not recorded | 1,083.3 | `make synth UNITS=sx_llr_intake`, on its own, after the intake buffer was kept by rank |
-| sx_rate_recovery | 77,682 | 64 | not recorded | 419.0 | `make synth UNITS=sx_rate_recovery`, on its own, after the same change |
-| sx_harq_combiner | 184,787 | 36 | 34,496 | 1,335.9 | in the full core, with the context lookup registered |
-| sx_llr_store | 90,208 | 252 | 79,920 | 537.3 | `make synth UNIT=sx_llr_store`, on its own, after its addresses were registered beside each macro group (-7,793.6 in the full core before) |
-| sx_layer_seq (sx_seq_top) | 58,406 | 0 | 7,102 | 491.7 | `make synth UNIT=sx_seq_top`, on its own, after the same change |
-| sx_shift_network | 365,990 | 0 | 41,410 | -7,128.9 | in the full core |
-| sx_np_array | 809,162 | 162 | 213,733 | -10,888.9 | in the full core, before the lane change |
-| sx_np_lane | 1,561 (123 flops) | 0 | 191.6 | 351.8 | `make synth UNITS=sx_np_lane`, after the lane change (2,105 cells, 140 flops before) |
-| sx_crc_output | 60,739 | 4 | 9,415 | 1,571.2 | in the full core |
-| sx_online_test | 8,378 | 0 | 1,074 | 2,187.6 | in the full core |
-| sx_ldpc_core under sx_ldpc_inline | 1,781,897 | 527 | 435,693 | -10,888.9 | `make synth UNIT=sx_ldpc_inline`; Yosys 51 min at 1.7 GB peak, OpenSTA 11 min at 6.5 GB peak |
-| lookaside units without the core | 83,367 | 25 | 18,181 | 529.8 | `make synth UNIT=sx_ldpc_lookaside SYN_BLACKBOX=sx_ldpc_core` |
+| sx_job_front | 71,406 | 9 | 12,555 | 947.1 | in the full core |
+| sx_llr_intake | 61,145 | 0 | 8,997 | 1,140.5 | in the full core |
+| sx_rate_recovery | 77,857 | 64 | 27,100 | 1,036.7 | in the full core |
+| sx_harq_combiner | 183,269 | 36 | 34,414 | 1,216.9 | in the full core |
+| sx_llr_store | 95,137 | 252 | 80,608 | 1,770.8 | in the full core |
+| sx_layer_seq | 61,007 | 0 | 7,357 | 1,780.3 | in the full core |
+| sx_shift_network | 369,709 | 0 | 42,159 | 1,754.8 | in the full core |
+| sx_np_array | 625,904 | 162 | 194,164 | -1,554.4 | in the full core, 813 failing endpoints on the check-store address |
+| sx_np_lane | 1,561 (123 flops) | 0 | 191.6 | 351.8 | `make synth UNITS=sx_np_lane` |
+| sx_crc_output | 60,659 | 4 | 9,400 | 1,576.8 | in the full core |
+| sx_online_test | 14,151 | 0 | 1,760 | 1,944.7 | in the full core |
+| sx_ldpc_core under sx_ldpc_inline | 1,620,314 (156,500 flops) | 527 | 418,522 | -1,554.4 | `make synth UNIT=sx_ldpc_inline`; Yosys 46 min at 1.8 GB peak, OpenSTA 7 min at 6.1 GB peak |
+| lookaside units without the core | 83,367 | 25 | 18,181 | 529.8 | `make synth UNIT=sx_ldpc_lookaside SYN_BLACKBOX=sx_ldpc_core`, before the interrupt and status changes |
+
+The one failing path of the full core runs from the sequencer's state
+through `p1_next_valid` to the select of the node-processor array's
+check-store address (`check_read ? np.p1_next_row : row_q[store_slot]`),
+whose two gates each drive 58 to 66 macro address pins. The earlier full-core
+run, before the per-group registers of the array and the shift network, gave
+-10,888.9 ps.
 
 "In the full core" means `make synth UNIT=sx_ldpc_inline`, slack timed in
 the whole netlist. The LLR intake is dominated by its chunk store (8,192
@@ -340,14 +346,17 @@ summary:
 - The layer-order ROM holds 135,706 bits in gates with the gapped orders,
   up from 120,774.
 - Synthesis of the full core (`make synth UNIT=sx_ldpc_inline`, before
-  placement) fails on two fan-outs that are not fixed yet: the lane offset
-  in `sx_np_array` drives 2,425 pins in all 400 lanes (-10,888.9 ps), and
-  the shift amounts drive 1,601 pins each across the 400 slices
-  (-7,128.9 ps). A registered copy per group would remove each. The full
-  core was not synthesized again after the store, lane and sequencer
-  changes, and the lane still keeps 123 flops where about 90 would do. No
-  layout has completed (`make pnr`) and no gate-level simulation was run.
-  Coverage and formal proofs are not built yet.
+  placement) misses the clock in one place after two attempts: the
+  check-store address select of `sx_np_array` drives 58 to 66 macro address
+  pins from the sequencer's `p1_next_valid` (-1,554.4 ps, 813 failing
+  endpoints; -10,888.9 ps before the per-group registers). Registering that
+  address beside each macro group, fed a cycle early as in the LLR store,
+  would remove it. `np.p1_index` and `np.p1_slot` still reach the 25 groups
+  unregistered, and in a group test the shift network's first-stage selects
+  come from the test engine without a group register. The lane keeps 123
+  flops where about 90 would do. No layout has completed (`make pnr`) and
+  no gate-level simulation was run. Coverage and formal proofs are not
+  built yet, apart from the proof of mutant row 30.
 - Mutants (`test-mutants`): row 19 (a reset value in the LLR store that
   changes no output) survives and is listed, without an eqy proof. Row 14 is
   killed by a store checker assertion on the first cycle after reset. Row 30
