@@ -362,22 +362,27 @@ def known_issues():
             if l.strip() and not l.startswith("#")}
 
 
-def run_target(folder, target, timeout, cores):
-    """Run one make target in a copy; return (exit status or None on time-out, result lines)."""
+def run_make(folder, target, timeout, cores, log_name):
+    """Run one make target in a copy; return its exit status, or None on time-out."""
     env = {k: v for k, v in os.environ.items()
            if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
     command = ["make", "--no-print-directory", target, f"BUILD={folder / 'build'}"]
     if cores and shutil.which("taskset"):
         command = ["taskset", "-c", cores] + command
-    with open(folder / "run.log", "w") as output:
+    with open(folder / log_name, "w") as output:
         process = subprocess.Popen(command, cwd=folder, stdout=output, stderr=subprocess.STDOUT,
                                    env=env, start_new_session=True)
         try:
-            status = process.wait(timeout=timeout)
+            return process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
-            status = None
+            return None
+
+
+def run_target(folder, target, timeout, cores):
+    """Run one make target in a copy; return (exit status or None on time-out, result lines)."""
+    status = run_make(folder, target, timeout, cores, "run.log")
     results = folder / "build" / "results" / f"{target}.txt"
     lines = results.read_text().splitlines() if results.exists() else []
     return status, [l.strip() for l in lines if l.strip()]
@@ -385,20 +390,8 @@ def run_target(folder, target, timeout, cores):
 
 def run_proof(folder, target, timeout, cores):
     """Run a proof target in a copy; True when it passed, False when not, None on time-out."""
-    env = {k: v for k, v in os.environ.items()
-           if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
-    command = ["make", "--no-print-directory", target, f"BUILD={folder / 'build'}"]
-    if cores and shutil.which("taskset"):
-        command = ["taskset", "-c", cores] + command
-    with open(folder / "proof.log", "w") as output:
-        process = subprocess.Popen(command, cwd=folder, stdout=output, stderr=subprocess.STDOUT,
-                                   env=env, start_new_session=True)
-        try:
-            return process.wait(timeout=timeout) == 0
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return None
+    status = run_make(folder, target, timeout, cores, "proof.log")
+    return None if status is None else status == 0
 
 
 def failing_cases(lines):
