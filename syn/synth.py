@@ -6,6 +6,7 @@ import os
 import pathlib
 import re
 import resource
+import signal
 import subprocess
 import sys
 
@@ -57,11 +58,16 @@ def run(command, log, env, limit):
     """Run a tool under /usr/bin/time with its output in a log; return the exit code, or None on a time-out."""
     usage = pathlib.Path(str(log) + ".time")
     with open(log, "w") as handle:
+        # Start the tool in a session of its own and stop the whole session on a
+        # time-out, because killing /usr/bin/time alone leaves the tool running
+        process = subprocess.Popen(["/usr/bin/time", "-v", "-o", str(usage)] + command, stdout=handle,
+                                   stderr=subprocess.STDOUT, env=env, preexec_fn=cap_memory,
+                                   start_new_session=True)
         try:
-            return subprocess.run(["/usr/bin/time", "-v", "-o", str(usage)] + command, stdout=handle,
-                                  stderr=subprocess.STDOUT, env=env, timeout=limit,
-                                  preexec_fn=cap_memory).returncode
+            return process.wait(timeout=limit)
         except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
             return None
 
 
