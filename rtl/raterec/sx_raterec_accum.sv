@@ -333,7 +333,9 @@ module sx_raterec_accum
   assign p_lower = rank_word_t'(p_base >>> LANE_SEL_W);
   assign p_upper = p_lower + 1'b1;
   assign p_addr[1] = bank_addr_t'(p_lower >>> 1);
-  assign p_addr[0] = bank_addr_t'((p_lower >>> 1) + rank_word_t'(p_lower[0]));
+  // Widen the odd bit through a concatenation, because Yosys's slang front end
+  // sign-extends a one-bit select of a signed word cast to a signed type
+  assign p_addr[0] = bank_addr_t'((p_lower >>> 1) + rank_word_t'({1'b0, p_lower[0]}));
 
   // Share each read port between accumulation and the combiner, and give
   // each write port to the accumulation port that holds the buffer
