@@ -686,14 +686,118 @@ expected source lane was changed to (z + rotate + 1), and the search failed
 on the first checked column. The FIFO and job-queue proofs were not
 checked this way.
 
-This property of the requirements has no proof yet:
+The rate recovery invariant has a harness but no proof in ``make formal``.
+For one transmission of a code block, number the positions below Ncb that
+are not fillers in increasing order, so that they have ranks 0 to Ncb' - 1.
+Let r0 be the rank of k0, or of the first position after the filler range
+when k0 is a filler, and 0 when no rank lies at or after k0. The walk places
+the LLR with index e (e = i E/Qm + j for row i and column j) on the position
+of rank (r0 + e) mod Ncb'. Every circular-buffer position takes its LLRs
+exactly once per transmission when the following holds:
 
-- Every circular-buffer position takes its LLRs exactly once per
-  transmission, and filler positions hold the known-zero value (rate
-  recovery and the intake buffer). Rate recovery takes its sizes from the
-  package, and no harness has been written for it.
+- With E at most Ncb', the E ranks from r0 on, in circular order, take one
+  LLR each, and every other position takes none.
+- With E above Ncb', the rank at circular distance d from r0 takes
+  floor(E / Ncb') + 1 LLRs when d < E mod Ncb', and floor(E / Ncb') LLRs
+  otherwise.
+- A position holds the sum of its LLRs, added in the order given in the
+  interface description and saturated to [-127, 127] after every addition.
+- Filler positions and positions at or past Ncb take no LLR. The intake
+  buffer reads them as zero, and the combine pass writes +127, the known-zero
+  value, at every filler position of the bank and the soft buffer.
 
-Until then it has no formal check.
+``dv/formal/raterec/sx_rate_recovery_formal.sv`` runs the shipped
+``sx_rate_recovery`` with its setup, walk and accumulator. It offers one
+decode job with one code block from reset and plays the intake: the runs of
+the full chunks, chunk by chunk and row by row, then the partial last chunk
+on the tail channel once every run has been taken. Every valid, the
+hand-over ready and the LLR values are free, and no LLR is -128. The job is
+free and held within these sizes: Zc 2 to 8, K' and F up to 192 with the
+filler range from K' - 2 Zc, Ncb 1 to 192 with at least one non-filler
+position below it, k0 below Ncb, Qm 1, 2, 4, 6 or 8, E up to 256 and E/Qm
+below 2 Ncb'. The last limit keeps the setup on its one-subtraction row
+step. A watched rank and a watched position are free and held. The RAM
+wrapper is replaced by ``dv/formal/raterec/sx_ram_1r1w_low.sv``, which keeps
+the two lowest words of each bank (ranks up to 255) and returns free data
+for the others, so a write outside them is lost to the reads. The harness
+has two properties:
+
+- ``a_rank_count`` counts the LLRs that the add stage of either port places
+  on the watched rank, in rank word zero or in its bank word, and compares
+  the count with the count above when the buffer is handed over.
+- ``a_position_once`` reads the word of the watched position through the
+  combiner port in the cycle the buffer is handed over. Two cycles later its
+  lane must equal the saturated sum, in the order taken, of the LLRs whose
+  index lands on the position, and zero for a filler, for a position past
+  Ncb and for a position that no LLR reaches.
+
+``dv/formal/raterec/sx_raterec_setup_formal.sv`` checks the job setup
+alone, with the same limits on Zc, K', F, Ncb and k0 and rows shorter than
+16 Ncb', which includes the bit-serial row step. When the setup completes,
+row 0 of both E sets must start at r0, each row one row length after the
+row before it modulo Ncb', every start below Ncb' with the rest of Ncb' as
+its room, and the rank map must hold the fillers below Ncb.
+
+.. list-table:: Rate recovery searches run by hand with ``sby`` (load average about 24 on 8 cores)
+   :header-rows: 1
+
+   * - Search
+     - Engine
+     - Result
+   * - ``raterec_once.sby value``, sizes above, depth 40
+     - ``abc bmc3``
+     - fails at step 25 after 403 s, plus about 4 minutes to build the
+       model. A second search on a copy of the harness failed at step 25
+       after 409 s with other settings (Zc 4, K' 140, F 24, Ncb 190, k0 157,
+       Qm 4, E 256, position 158)
+   * - ``raterec_once.sby count``, sizes above
+     - ``smtbmc yices``, ``smtbmc bitwuzla``, ``abc bmc3``
+     - stopped undecided at step 23, the first step at which a buffer can be
+       handed over, after 2 to 6 minutes each. With Ncb up to 64 or 128, E
+       up to 128 and the same engine (``smtbmc yices``), stopped undecided
+       at step 23 or 24 after 6 minutes
+   * - ``raterec_once.sby count`` with one fixed job (Zc 2, K' 19, F 3,
+       Ncb 136, k0 78, Qm 1, E 192)
+     - ``smtbmc yices``, ``smtbmc bitwuzla``
+     - 15 to 30 s a step from step 23 on, stopped at step 25
+   * - ``raterec_setup.sby``, sizes above, depth 45
+     - ``smtbmc yices``, ``smtbmc bitwuzla``, ``abc pdr``
+     - stopped undecided at step 18, the first step at which the setup can
+       complete, after 1 to 8 minutes each. With the filler range fixed, or
+       with the row length fixed, and the other fields free, stopped
+       undecided after 15 minutes
+   * - ``raterec_setup.sby`` with rows shorter than 2 Ncb', one of row
+       length, k0, Ncb or the filler range free and the rest fixed, depth 20
+     - ``smtbmc yices``
+     - passes in 28 to 39 s each, and in 20 s with every field fixed
+
+A cover search of the harness found the first read returning at step 25,
+so no assertion of the value property can fail earlier.
+
+The failing value search is a real disagreement between the tools, and it
+is listed in ``dv/known_issues.txt``. ``sx_raterec_accum`` forms the bank 0
+address of a combiner read as ``(p_lower >>> 1) + rank_word_t'(p_lower[0])``.
+Verilator and Icarus zero-extend the one-bit select, and Yosys's
+``read_slang`` sign-extends it to -1 in the signed ``rank_word_t``. In the
+trace of the first search (Zc 2, K' 19, F 3, Ncb 136, Ncb' 133, k0 78, Qm 1,
+E 192 in three runs of 64, watched position 135 of rank 132, which takes
+e = 57 and e = 190), the read of position word 2 maps to rank words 1 and
+2 and reads bank 0 at address 255 instead of 1. Position 135 reads the free
+data of the stand-in at that address (4) instead of 0 + 22. The synthesis
+flow reads the RTL through the same front end, so a netlist from it would
+read the wrong bank 0 word whenever the lower rank word of a combiner read
+is odd. The Verilator builds of ``make test`` are not affected, which is
+why the simulation twin passes.
+
+Neither property is in ``make formal``, because the value property fails on
+the design as it stands and the count property does not finish in the time
+that the target allows. The proof does not cover several code blocks in a
+row, the two intake buffers in turn, a reset during a transmission, rows of
+2 Ncb' or longer (the bit-serial row step), or Ncb above 192. The twin
+``a_position_once`` in ``sx_rate_recovery_chk`` runs in Verilator in
+``make test-raterec`` and the top-level tests. It keeps a scoreboard of
+every code block, fed from the LLRs taken at both run ports and the job
+parameters, and checks every lane of every combiner read against it.
 
 The output order harness runs the packet sender behind its job and message
 queues, built as in ``sx_crc_output``, which places each message behind the

@@ -41,7 +41,20 @@ module sx_rate_recovery_chk
     input logic    [ IBUF_BANKS-1:0] from_written,
     input logic                      read_valid,
     input logic                      read_shifted,
-    input logic                      read_before_filler
+    input logic                      read_before_filler,
+    input logic                      job_valid,
+    input logic                      job_ready,
+    input logic                      job_decode,
+    input job_t                      job_record,
+    input cb_tag_t                   run_tag,
+    input logic    [            2:0] run_row,
+    input logic    [        E_W-1:0] run_j_start,
+    input word_t                     run_llr,
+    input cb_tag_t                   tail_run_tag,
+    input logic                      tail_run_first,
+    input word_t                     tail_run_llr,
+    input logic    [IBUF_ADDR_W-1:0] rd_word,
+    input word_t                     rd_data
 );
 
   logic [IBUF_BUFFERS-1:0] handed;
@@ -120,6 +133,153 @@ module sx_rate_recovery_chk
   a_write_not_handed :
   assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> !handed[write_buffer]);
 
+  // Expected content of every code block's positions. Each LLR taken at the
+  // run ports is added, in the order taken, to the position that the walk
+  // from k0 reaches at its index e = row E/Qm + j. Runs may be taken before
+  // the job reaches rate recovery, so they wait here for its parameters.
+  localparam int CB_SLOTS = 8;
+  localparam int CB_KEY_W = HANDLE_W + CB_W;
+
+  typedef struct {
+    cb_tag_t        tag;
+    logic           tail;
+    logic           opens;
+    logic [2:0]     row;
+    logic [E_W-1:0] j_start;
+    logic [6:0]     count;
+    word_t          llr;
+  } taken_run_t;
+
+  taken_run_t                   waiting          [           $];
+  job_t                         job_param        [        JOBS];
+  logic                         job_known        [        JOBS];
+  int                           slot_of_cb       [logic          [CB_KEY_W-1:0]];
+  llr_t                         shadow           [    CB_SLOTS]                  [NCB_MAX];
+  pos_t                         slot_ncb         [    CB_SLOTS];
+  int                           next_slot;
+  int                           buffer_slot      [IBUF_BUFFERS];
+  logic       [            1:0] read_pipe;
+  logic       [            1:0] read_buffer_pipe;
+  logic       [IBUF_ADDR_W-1:0] read_word_pipe   [           2];
+  logic                         read_check;
+  word_t                        read_expected;
+
+  // Count the positions below x that are not fillers
+  function automatic int kept_below(job_t job_in, int x);
+    int fill_start;
+    int cut;
+    fill_start = int'(job_in.kprime) - 2 * int'(job_in.zc);
+    cut = x - fill_start;
+    if (cut < 0) cut = 0;
+    if (cut > int'(job_in.filler)) cut = int'(job_in.filler);
+    return x - cut;
+  endfunction
+
+  // Position of the LLR with index e
+  function automatic int walk_position(job_t job_in, int e);
+    int fill_start;
+    int start_rank;
+    int rank;
+    fill_start = int'(job_in.kprime) - 2 * int'(job_in.zc);
+    start_rank = kept_below(job_in, int'(job_in.k0));
+    if (start_rank == int'(job_in.ncb_eff)) start_rank = 0;
+    rank = (start_rank + e) % int'(job_in.ncb_eff);
+    return (rank < fill_start) ? rank : rank + int'(job_in.filler);
+  endfunction
+
+  function automatic llr_t add_saturated(llr_t base, llr_t llr);
+    int total;
+    total = int'(base) + int'(llr);
+    if (total > int'(LLR_MAX)) return LLR_MAX;
+    if (total < int'(LLR_MIN)) return LLR_MIN;
+    return llr_t'(total);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      waiting.delete();
+      slot_of_cb.delete();
+      for (int handle = 0; handle < JOBS; handle++) job_known[handle] = 1'b0;
+      next_slot = 0;
+      read_pipe <= '0;
+    end else begin
+      // Note each job's parameters as rate recovery takes it
+      if (job_valid && job_ready && job_decode) begin
+        job_param[job_record.handle] = job_record;
+        job_known[job_record.handle] = 1'b1;
+      end
+
+      // Queue the runs taken in this cycle
+      if (tail_run_valid && tail_run_ready) begin
+        waiting.push_back('{tail_run_tag, 1'b1, tail_run_first && (tail_run_row == '0),
+                          tail_run_row, '0, tail_run_count, tail_run_llr});
+      end
+      if (run_valid && run_ready) begin
+        waiting.push_back('{run_tag, 1'b0, (run_j_start == '0) && (run_row == '0), run_row,
+                          run_j_start, run_count, run_llr});
+      end
+
+      // Add the runs whose job is known
+      while ((waiting.size() != 0) && job_known[waiting[0].tag.handle]) begin
+        taken_run_t run;
+        job_t job_in;
+        logic [CB_KEY_W-1:0] key;
+        int row_len;
+        int j_first;
+        int slot;
+        run = waiting.pop_front();
+        job_in = job_param[run.tag.handle];
+        key = {run.tag.handle, run.tag.r};
+        row_len = int'((run.tag.r >= job_in.r_high) ? job_in.row_len_high : job_in.row_len_low);
+        if (run.opens) begin
+          slot = next_slot;
+          next_slot = (next_slot + 1) % CB_SLOTS;
+          slot_of_cb[key] = slot;
+          slot_ncb[slot] = job_in.ncb;
+          for (int position = 0; position < int'(job_in.ncb); position++) begin
+            shadow[slot][position] = '0;
+          end
+        end
+        slot = slot_of_cb.exists(key) ? slot_of_cb[key] : 0;
+        j_first = run.tail ? ((row_len / SB_POS_PER_BEAT) * SB_POS_PER_BEAT) : int'(run.j_start);
+        for (int lane = 0; lane < int'(run.count); lane++) begin
+          int position;
+          position = walk_position(job_in, int'(run.row) * row_len + j_first + lane);
+          shadow[slot][position] = add_saturated(shadow[slot][position], run.llr[lane]);
+        end
+      end
+
+      // Follow each code block into the buffer it is handed over in
+      if (full_valid && full_ready) begin
+        buffer_slot[full_buffer] = slot_of_cb[{full_tag.handle, full_tag.r}];
+        slot_of_cb.delete({full_tag.handle, full_tag.r});
+        if (full_tag.last_cb) job_known[full_tag.handle] = 1'b0;
+      end
+
+      read_pipe         <= {read_pipe[0], rd_en};
+      read_buffer_pipe  <= {read_buffer_pipe[0], rd_buffer};
+      read_word_pipe[0] <= rd_word;
+      read_word_pipe[1] <= read_word_pipe[0];
+    end
+  end
+
+  // Expect each read word to hold its positions' sums, and zero at fillers
+  // and past Ncb
+  assign read_check = read_pipe[1];
+
+  always_comb begin
+    int slot;
+    slot = buffer_slot[read_buffer_pipe[1]];
+    for (int lane = 0; lane < SB_POS_PER_BEAT; lane++) begin
+      int position;
+      position = int'(read_word_pipe[1]) * SB_POS_PER_BEAT + lane;
+      read_expected[lane] = (position < int'(slot_ncb[slot])) ? shadow[slot][position] : '0;
+    end
+  end
+
+  a_position_once :
+  assert property (@(posedge clk) disable iff (!rst_n) read_check |-> (rd_data == read_expected));
+
   // Cover run splits and forwarding
   c_run_split :
   cover property (@(posedge clk) disable iff (!rst_n) piece_valid && !last_piece);
@@ -192,5 +352,18 @@ bind sx_rate_recovery sx_rate_recovery_chk u_sx_rate_recovery_chk (
     .from_written      (u_accum.c_from_w2[0]),
     .read_valid        (u_accum.q_valid),
     .read_shifted      (u_accum.q_shifted),
-    .read_before_filler(u_accum.q_fill_from != '0)
+    .read_before_filler(u_accum.q_fill_from != '0),
+    .job_valid         (job.valid),
+    .job_ready         (job.ready),
+    .job_decode        (job.decode),
+    .job_record        (job.job),
+    .run_tag           (runs.tag),
+    .run_row           (runs.row),
+    .run_j_start       (runs.j_start),
+    .run_llr           (runs.llr),
+    .tail_run_tag      (runs.tail_tag),
+    .tail_run_first    (runs.tail_first),
+    .tail_run_llr      (runs.tail_llr),
+    .rd_word           (ibuf.rd_word),
+    .rd_data           (ibuf.rd_data)
 );

@@ -1,0 +1,371 @@
+// Rate recovery proof harness
+
+module sx_rate_recovery_formal
+  import sx_pkg::*;
+  import sx_raterec_pkg::*;
+#(
+    parameter bit CHECK_VALUE = 1'b1,
+    parameter int NCB_LIMIT   = 192,
+    parameter int E_LIMIT     = 256,
+    parameter int QM_LIMIT    = 8
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic               job_valid,
+    input zc_t                zc,
+    input logic    [KP_W-1:0] kprime,
+    input logic    [KP_W-1:0] filler,
+    input pos_t               ncb,
+    input pos_t               k0,
+    input logic    [     3:0] qm,
+    input logic    [ E_W-1:0] row_len,
+    input logic               high_set,
+    input handle_t            handle,
+
+    input logic                           run_valid,
+    input logic [LLR_BEAT-1:0][LLR_W-1:0] run_llr,
+    input logic                           tail_valid,
+    input logic [LLR_BEAT-1:0][LLR_W-1:0] tail_llr,
+    input logic                           full_ready,
+    input pos_t                           watch,
+    input pos_t                           watch_rank
+);
+
+  // Most LLRs one position can take
+  localparam int HITS_MAX = 2 * QM_LIMIT;
+  localparam int INDEX_W = 12;
+  localparam int CHUNK_W = INDEX_W - LANE_SEL_W;
+
+  logic                       started_q = 1'b0;
+  job_t                       job_record;
+  pos_t                       fill_start;
+  pos_t                       ncb_eff;
+  pos_t                       start_rank;
+  pos_t                       position_rank;
+  logic                       watch_held;
+  pos_t                       first_hit;
+  logic     [    INDEX_W-1:0] e_total;
+  logic     [    CHUNK_W-1:0] chunks;
+  logic     [RUN_COUNT_W-1:0] tail_count;
+  logic                       job_q;
+  logic                       run_take;
+  logic                       tail_take;
+  logic     [    CHUNK_W-1:0] chunk_q;
+  row_sel_t                   row_q;
+  logic                       runs_done_q;
+  row_sel_t                   tail_row_q;
+  logic                       tail_done_q;
+  llr_t                       expected_q;
+  logic                       taken_q;
+  logic                       read_q;
+  logic                       read_qq;
+  logic                       full_take;
+  pos_t                       rank_first_hit;
+  logic     [            4:0] expected_count;
+  logic     [            4:0] count_q;
+  logic     [            1:0] count_step;
+
+  sx_job_if job ();
+  sx_run_if runs ();
+  sx_ibuf_if ibuf ();
+
+  sx_rate_recovery u_raterec (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .job  (job),
+      .runs (runs),
+      .ibuf (ibuf)
+  );
+
+  // Count the positions below x that are not fillers
+  function automatic pos_t kept_below(pos_t x);
+    pos_t cut;
+    cut = '0;
+    if (x > fill_start) begin
+      cut = ((x - fill_start) > pos_t'(filler)) ? pos_t'(filler) : (x - fill_start);
+    end
+    return x - cut;
+  endfunction
+
+  // Place the code block on the circular buffer as the walk does: the LLR
+  // with index e lands on the position of rank (rank of k0 + e) mod Ncb'
+  assign fill_start = pos_t'(kprime) - pos_t'({zc, 1'b0});
+  assign ncb_eff = kept_below(ncb);
+  assign start_rank = (kept_below(k0) == ncb_eff) ? '0 : kept_below(k0);
+  assign position_rank = kept_below(watch);
+  assign watch_held = (watch < ncb) && ((watch < fill_start) ||
+      (watch >= fill_start + pos_t'(filler)));
+  assign first_hit = (position_rank >= start_rank) ? (position_rank - start_rank) :
+      (position_rank + ncb_eff - start_rank);
+  assign e_total = INDEX_W'(qm) * INDEX_W'(row_len);
+  assign chunks = row_len[INDEX_W-1:LANE_SEL_W];
+  assign tail_count = RUN_COUNT_W'(row_len[LANE_SEL_W-1:0]);
+
+  // Offer one job, with one code block, from the cycle after reset
+  always_comb begin
+    job_record              = '0;
+    job_record.handle       = handle;
+    job_record.c            = CB_W'(1);
+    job_record.kprime       = kprime;
+    job_record.zc           = zc;
+    job_record.filler       = filler;
+    job_record.ncb          = ncb;
+    job_record.ncb_eff      = ncb_eff;
+    job_record.k0           = k0;
+    job_record.e_low        = e_total;
+    job_record.e_high       = e_total;
+    job_record.r_high       = high_set ? CB_W'(0) : CB_W'(1);
+    job_record.row_len_low  = row_len;
+    job_record.row_len_high = row_len;
+  end
+
+  assign job.valid   = job_valid && !job_q;
+  assign job.job     = job_record;
+  assign job.epoch   = '0;
+  assign job.decode  = 1'b1;
+  assign job.outcome = OUTCOME_DECODED;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      job_q <= 1'b0;
+    end else if (job.valid && job.ready) begin
+      job_q <= 1'b1;
+    end
+  end
+
+  // Offer the runs of the full chunks, chunk by chunk and row by row
+  assign runs.valid = run_valid && !runs_done_q && (chunks != '0);
+  assign runs.tag = '{handle: handle, r: '0, last_cb: 1'b1};
+  assign runs.row = row_q;
+  assign runs.j_start = E_W'({chunk_q, LANE_SEL_W'(0)});
+  assign runs.count = 7'(SB_POS_PER_BEAT);
+  assign runs.llr = run_llr;
+  assign runs.last_of_cb = (chunk_q == chunks - 1'b1) && (row_q == row_sel_t'(qm - 1'b1)) &&
+      (tail_count == '0);
+  assign run_take = runs.valid && runs.ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      chunk_q     <= '0;
+      row_q       <= '0;
+      runs_done_q <= 1'b0;
+    end else if (run_take) begin
+      if (row_q == row_sel_t'(qm - 1'b1)) begin
+        row_q   <= '0;
+        chunk_q <= chunk_q + 1'b1;
+        if (chunk_q == chunks - 1'b1) begin
+          runs_done_q <= 1'b1;
+        end
+      end else begin
+        row_q <= row_q + 1'b1;
+      end
+    end
+  end
+
+  // Offer the partial last chunk on the tail channel once every run has
+  // been taken
+  assign runs.tail_valid = tail_valid && (runs_done_q || (chunks == '0)) && !tail_done_q &&
+      (tail_count != '0);
+  assign runs.tail_tag = '{handle: handle, r: '0, last_cb: 1'b1};
+  assign runs.tail_first = (chunks == '0);
+  assign runs.tail_row = tail_row_q;
+  assign runs.tail_last = (tail_row_q == row_sel_t'(qm - 1'b1));
+  assign runs.tail_count = 7'(tail_count);
+  assign runs.tail_llr = tail_llr;
+  assign tail_take = runs.tail_valid && runs.tail_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tail_row_q  <= '0;
+      tail_done_q <= 1'b0;
+    end else if (tail_take) begin
+      tail_row_q <= tail_row_q + 1'b1;
+      if (runs.tail_last) begin
+        tail_done_q <= 1'b1;
+      end
+    end
+  end
+
+  // Add each LLR that lands on the watched position, in the order taken
+  function automatic llr_t add_hits(llr_t total, logic [INDEX_W-1:0] base,
+                                    logic [RUN_COUNT_W-1:0] count,
+                                    logic [LLR_BEAT-1:0][LLR_W-1:0] llr);
+    llr_t sum;
+    sum = total;
+    for (int hit = 0; hit < HITS_MAX; hit++) begin
+      logic [INDEX_W-1:0] index;
+      index = INDEX_W'(first_hit) + INDEX_W'(hit) * INDEX_W'(ncb_eff);
+      if (watch_held && (index < e_total) && (index >= base) && (index < base + INDEX_W'(count))) begin
+        logic signed [LLR_W:0] wide;
+        wide = (LLR_W + 1)'($signed(sum)) + (LLR_W + 1)'($signed(llr[LANE_SEL_W'(index-base)]));
+        if (wide > (LLR_W + 1)'(LLR_MAX)) begin
+          sum = LLR_MAX;
+        end else if (wide < (LLR_W + 1)'(LLR_MIN)) begin
+          sum = LLR_MIN;
+        end else begin
+          sum = wide[LLR_W-1:0];
+        end
+      end
+    end
+    return sum;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      expected_q <= '0;
+    end else if (run_take) begin
+      expected_q <= add_hits(
+          expected_q,
+          INDEX_W'(row_q) * INDEX_W'(row_len) + INDEX_W'({chunk_q, LANE_SEL_W'(0)}),
+          runs.count,
+          run_llr
+      );
+    end else if (tail_take) begin
+      expected_q <= add_hits(
+          expected_q,
+          INDEX_W'(tail_row_q) * INDEX_W'(row_len) + INDEX_W'({chunks, LANE_SEL_W'(0)}),
+          tail_count,
+          tail_llr
+      );
+    end
+  end
+
+  // Count the hits on the watched rank as the walk defines them
+  assign rank_first_hit = (watch_rank >= start_rank) ? (watch_rank - start_rank) :
+      (watch_rank + ncb_eff - start_rank);
+
+  always_comb begin
+    expected_count = '0;
+    for (int hit = 0; hit < HITS_MAX; hit++) begin
+      if ((watch_rank < ncb_eff) &&
+          ((INDEX_W'(rank_first_hit) + INDEX_W'(hit) * INDEX_W'(ncb_eff)) < e_total)) begin
+        expected_count = expected_count + 1'b1;
+      end
+    end
+  end
+
+  // Count the LLRs that the add stage of either port places on the watched
+  // rank, in rank word zero or in its bank word
+  always_comb begin
+    logic [IBUF_ADDR_W-1:0] word;
+    logic [ LANE_SEL_W-1:0] lane;
+    word = IBUF_ADDR_W'(watch_rank >> LANE_SEL_W);
+    lane = watch_rank[LANE_SEL_W-1:0];
+    count_step = '0;
+    for (int port = 0; port < ACCUM_PORTS; port++) begin
+      if (u_raterec.u_accum.c_valid[port]) begin
+        if (word == '0) begin
+          if (u_raterec.u_accum.c_zero_en[port] && u_raterec.u_accum.c_zero_mask[port][lane]) begin
+            count_step = count_step + 1'b1;
+          end
+        end else if (u_raterec.u_accum.c_en[port][word[0]] &&
+                     (u_raterec.u_accum.c_addr[port][word[0]] == bank_addr_t'(word >> 1)) &&
+                     u_raterec.u_accum.c_mask[port][word[0]][lane]) begin
+          count_step = count_step + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      count_q <= '0;
+    end else begin
+      count_q <= count_q + 5'(count_step);
+    end
+  end
+
+  // Take the filled buffer and read the word of the watched position at once
+  assign ibuf.full_ready     = full_ready;
+  assign full_take           = ibuf.full_valid && ibuf.full_ready;
+  assign ibuf.rd_en          = full_take && !taken_q;
+  assign ibuf.rd_buffer      = ibuf.full_buffer;
+  assign ibuf.rd_word        = IBUF_ADDR_W'(watch >> LANE_SEL_W);
+  assign ibuf.release_valid  = 1'b0;
+  assign ibuf.release_buffer = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      taken_q <= 1'b0;
+      read_q  <= 1'b0;
+      read_qq <= 1'b0;
+    end else begin
+      if (full_take) begin
+        taken_q <= 1'b1;
+      end
+      read_q  <= ibuf.rd_en;
+      read_qq <= read_q;
+    end
+  end
+
+  // Start the trace in reset
+  always_ff @(posedge clk) begin
+    started_q <= 1'b1;
+  end
+
+  // Hold the job and the watched position, within the sizes of the proof.
+  // The front end gives a code block at least one non-filler position below
+  // Ncb, and rate recovery sees no LLR of -128.
+  localparam int JOB_BITS = $bits(job_t) + 4;
+
+  logic [JOB_BITS-1:0] job_bits;
+  logic [JOB_BITS-1:0] job_bits_q;
+  pos_t                watch_q;
+  pos_t                watch_rank_q;
+
+  assign job_bits = {job_record, qm};
+
+  always_ff @(posedge clk) begin
+    watch_q    <= watch;
+    watch_rank_q <= watch_rank;
+    job_bits_q <= job_bits;
+  end
+
+  always_comb begin
+    if (!started_q) begin
+      assume (!rst_n);
+    end else begin
+      assume (rst_n);
+      assume (watch == watch_q);
+      assume (watch_rank == watch_rank_q);
+      assume (job_bits == job_bits_q);
+    end
+    assume ((zc >= ZC_W'(2)) && (zc <= ZC_W'(8)));
+    assume ((kprime >= KP_W'({zc, 1'b0})) && (kprime <= KP_W'(NCB_LIMIT)));
+    assume (filler <= KP_W'(NCB_LIMIT));
+    assume ((ncb != '0) && (ncb <= pos_t'(NCB_LIMIT)));
+    assume (k0 < ncb);
+    assume (ncb_eff != '0);
+    assume ((qm == 4'd1) || (qm == 4'd2) || (qm == 4'd4) || (qm == 4'd6) || (qm == 4'd8));
+    assume (qm <= 4'(QM_LIMIT));
+    assume ((row_len != '0) && (row_len <= E_W'(E_LIMIT)) && (e_total <= INDEX_W'(E_LIMIT)));
+    assume (row_len < E_W'({ncb_eff, 1'b0}));
+    assume (watch < pos_t'(NCB_LIMIT));
+    assume (watch_rank < pos_t'(NCB_LIMIT));
+    for (int lane = 0; lane < LLR_BEAT; lane++) begin
+      assume (run_llr[lane] != LLR_W'(8'h80));
+      assume (tail_llr[lane] != LLR_W'(8'h80));
+    end
+  end
+
+  // The watched rank has taken exactly its LLRs when the buffer is handed
+  // over, and none if it lies past Ncb'
+  always_comb begin
+    if (rst_n && ibuf.full_valid && !taken_q) begin
+      a_rank_count : assert (count_q == expected_count);
+    end
+  end
+
+  // The watched position reads as the saturated sum of exactly the LLRs that
+  // the walk places on it, and as zero if it is a filler, lies past Ncb or
+  // takes no LLR
+  if (CHECK_VALUE) begin : g_value
+    always_comb begin
+      if (rst_n && read_qq) begin
+        a_position_once : assert (ibuf.rd_data[watch[LANE_SEL_W-1:0]] == expected_q);
+      end
+    end
+  end
+
+endmodule
