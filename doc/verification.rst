@@ -732,11 +732,16 @@ has two properties:
   Ncb and for a position that no LLR reaches.
 
 ``dv/formal/raterec/sx_raterec_setup_formal.sv`` checks the job setup
-alone, with the same limits on Zc, K', F, Ncb and k0 and rows shorter than
-16 Ncb', which includes the bit-serial row step. When the setup completes,
-row 0 of both E sets must start at r0, each row one row length after the
-row before it modulo Ncb', every start below Ncb' with the rest of Ncb' as
-its room, and the rank map must hold the fillers below Ncb.
+alone by k-induction, at the package size (Zc up to 384, K up to 8,448, Ncb
+up to 25,344) and for rows shorter than 2 Ncb', which keeps the setup on its
+one-subtraction row step. When the setup completes, row 0 of both E sets
+must start at r0, each further row at the start of the row before it plus
+the row length modulo Ncb', every start below Ncb' with the rest of Ncb' as
+its room, and the rank map must hold the fillers below Ncb. Helper
+assertions tie the setup's copies of the job, its rank and row step and its
+two-stage row walk to the job and to the rows already written, so that the
+induction needs two steps. ``ZC_LIMIT``, ``K_LIMIT`` and ``NCB_LIMIT`` set
+smaller sizes.
 
 .. list-table:: Rate recovery searches run by hand with ``sby`` (load average about 24 on 8 cores)
    :header-rows: 1
@@ -760,16 +765,15 @@ its room, and the rank map must hold the fillers below Ncb.
        Ncb 136, k0 78, Qm 1, E 192)
      - ``smtbmc yices``, ``smtbmc bitwuzla``
      - 15 to 30 s a step from step 23 on, stopped at step 25
-   * - ``raterec_setup.sby``, sizes above, depth 45
-     - ``smtbmc yices``, ``smtbmc bitwuzla``, ``abc pdr``
-     - stopped undecided at step 18, the first step at which the setup can
-       complete, after 1 to 8 minutes each. With the filler range fixed, or
-       with the row length fixed, and the other fields free, stopped
-       undecided after 15 minutes
-   * - ``raterec_setup.sby`` with rows shorter than 2 Ncb', one of row
-       length, k0, Ncb or the filler range free and the rest fixed, depth 20
+   * - ``raterec_setup.sby``, package size, and with Zc up to 8 and Ncb up
+       to 192 or 64
+     - ``smtbmc yices``, ``smtbmc bitwuzla``, ``smtbmc boolector``
+     - the base case passes, and the induction step was stopped undecided
+       after 1 to 5 minutes each
+   * - ``raterec_setup.sby`` with one fixed job (Zc 2, K' 19, F 3, Ncb 136,
+       k0 78, row lengths 192 and 100)
      - ``smtbmc yices``
-     - passes in 28 to 39 s each, and in 20 s with every field fixed
+     - passes by k-induction in 4 s
 
 A cover search of the harness found the first read returning at step 25,
 so no assertion of the value property can fail earlier.

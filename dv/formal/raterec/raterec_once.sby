@@ -19,8 +19,8 @@ value: abc bmc3
 count: smtbmc yices
 
 [script]
-value: read_slang sx_pkg.sv sx_job_if.sv sx_run_if.sv sx_ibuf_if.sv sx_fifo.sv sx_ram_1r1w_low.sv sx_raterec_pkg.sv sx_raterec_setup.sv sx_raterec_accum.sv sx_rate_recovery.sv sx_rate_recovery_formal.sv --top sx_rate_recovery_formal -G CHECK_VALUE=1
-count: read_slang sx_pkg.sv sx_job_if.sv sx_run_if.sv sx_ibuf_if.sv sx_fifo.sv sx_ram_1r1w_low.sv sx_raterec_pkg.sv sx_raterec_setup.sv sx_raterec_accum.sv sx_rate_recovery.sv sx_rate_recovery_formal.sv --top sx_rate_recovery_formal -G CHECK_VALUE=0
+value: read_slang sx_pkg.sv sx_job_if.sv sx_run_if.sv sx_ibuf_if.sv sx_fifo.sv sx_ram_1r1w_low.sv sx_raterec_pkg.sv sx_raterec_setup.sv sx_raterec_accum.sv sx_rate_recovery.sv sx_rate_recovery_formal.sv --top sx_rate_recovery_formal -G CHECK_VALUE=1 -G CHECK_COUNT=0
+count: read_slang sx_pkg.sv sx_job_if.sv sx_run_if.sv sx_ibuf_if.sv sx_fifo.sv sx_ram_1r1w_low.sv sx_raterec_pkg.sv sx_raterec_setup.sv sx_raterec_accum.sv sx_rate_recovery.sv sx_rate_recovery_formal.sv --top sx_rate_recovery_formal -G CHECK_VALUE=0 -G CHECK_COUNT=1
 prep -top sx_rate_recovery_formal
 
 [files]

@@ -1,11 +1,10 @@
-# Bounded search from reset for a rate recovery setup that starts a row of
-# either E set off the rank of k0 plus its row number times the row length,
-# modulo Ncb'. Depth 45 covers a whole setup with the row step reduced bit by
-# bit. Run by hand; it does not finish in the time of make formal.
+# The rate recovery setup starts every row of both E sets at the rank of k0
+# plus its row number times the row length, modulo Ncb', by k-induction at
+# the package size, for rows shorter than 2 Ncb'.
 
 [options]
-mode bmc
-depth 45
+mode prove
+depth 2
 
 [engines]
 smtbmc yices

@@ -5,6 +5,7 @@ module sx_rate_recovery_formal
   import sx_raterec_pkg::*;
 #(
     parameter bit CHECK_VALUE = 1'b1,
+    parameter bit CHECK_COUNT = 1'b1,
     parameter int NCB_LIMIT   = 192,
     parameter int E_LIMIT     = 256,
     parameter int QM_LIMIT    = 8
@@ -32,7 +33,7 @@ module sx_rate_recovery_formal
     input pos_t                           watch_rank
 );
 
-  // Most LLRs one position can take
+  // Most LLRs one position can take, and the width of LLR indices
   localparam int HITS_MAX = 2 * QM_LIMIT;
   localparam int INDEX_W = 12;
   localparam int CHUNK_W = INDEX_W - LANE_SEL_W;
@@ -351,9 +352,11 @@ module sx_rate_recovery_formal
 
   // The watched rank has taken exactly its LLRs when the buffer is handed
   // over, and none if it lies past Ncb'
-  always_comb begin
-    if (rst_n && ibuf.full_valid && !taken_q) begin
-      a_rank_count : assert (count_q == expected_count);
+  if (CHECK_COUNT) begin : g_count
+    always_comb begin
+      if (rst_n && ibuf.full_valid && !taken_q) begin
+        a_rank_count : assert (count_q == expected_count);
+      end
     end
   end
 
