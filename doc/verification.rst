@@ -751,10 +751,10 @@ smaller sizes.
      - Result
    * - ``raterec_once.sby value``, sizes above, depth 40
      - ``abc bmc3``
-     - fails at step 25 after 403 s, plus about 4 minutes to build the
-       model. A second search on a copy of the harness failed at step 25
-       after 409 s with other settings (Zc 4, K' 140, F 24, Ncb 190, k0 157,
-       Qm 4, E 256, position 158)
+     - fails at step 25 after 24 s of search and about 2.5 minutes to build
+       the model (265 s in all with the trace). Two searches on earlier
+       copies of the harness, which also checked the count, failed at step
+       25 after 403 s and 409 s
    * - ``raterec_once.sby count``, sizes above
      - ``smtbmc yices``, ``smtbmc bitwuzla``, ``abc bmc3``
      - stopped undecided at step 23, the first step at which a buffer can be
@@ -783,19 +783,23 @@ is listed in ``dv/known_issues.txt``. ``sx_raterec_accum`` forms the bank 0
 address of a combiner read as ``(p_lower >>> 1) + rank_word_t'(p_lower[0])``.
 Verilator and Icarus zero-extend the one-bit select, and Yosys's
 ``read_slang`` sign-extends it to -1 in the signed ``rank_word_t``. In the
-trace of the first search (Zc 2, K' 19, F 3, Ncb 136, Ncb' 133, k0 78, Qm 1,
-E 192 in three runs of 64, watched position 135 of rank 132, which takes
-e = 57 and e = 190), the read of position word 2 maps to rank words 1 and
-2 and reads bank 0 at address 255 instead of 1. Position 135 reads the free
-data of the stand-in at that address (4) instead of 0 + 22. The synthesis
+trace (Zc 2, K' 76, F 52, so fillers 72 to 123, Ncb 192, Ncb' 140, k0 78
+inside the filler range with rank 72, Qm 1, E 64, watched position 185 of
+rank 133, which takes e = 61), the read of position word 2 maps to rank
+words 1 and 2 and reads bank 0 at address 255 instead of 1. Position 185
+reads 0, the free data of the stand-in at that address, instead of 2, the
+value of e = 61. The earlier searches failed the same way (Zc 2, K' 19,
+F 3, Ncb 136, k0 78, Qm 1, E 192, position 135, and Zc 4, K' 140, F 24,
+Ncb 190, k0 157, Qm 4, E 256, position 158). The synthesis
 flow reads the RTL through the same front end, so a netlist from it would
 read the wrong bank 0 word whenever the lower rank word of a combiner read
 is odd. The Verilator builds of ``make test`` are not affected, which is
 why the simulation twin passes.
 
-Neither property is in ``make formal``, because the value property fails on
-the design as it stands and the count property does not finish in the time
-that the target allows. The proof does not cover several code blocks in a
+None of these is in ``make formal``, because the value property fails on
+the design as it stands, and the count property and the induction step of
+the setup proof do not finish in the time that the target allows. The
+rate recovery harness does not cover several code blocks in a
 row, the two intake buffers in turn, a reset during a transmission, rows of
 2 Ncb' or longer (the bit-serial row step), or Ncb above 192. The twin
 ``a_position_once`` in ``sx_rate_recovery_chk`` runs in Verilator in
