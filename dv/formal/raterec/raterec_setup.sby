@@ -1,6 +1,7 @@
-# The rate recovery setup starts every row of both E sets at the rank of k0
-# plus its row number times the row length, modulo Ncb', by k-induction at
-# the package size, for rows shorter than 2 Ncb'.
+# k-induction at the package size, for rows shorter than 2 Ncb', that the
+# rate recovery setup starts every row of both E sets at the rank of k0 plus
+# its row number times the row length, modulo Ncb'. Run by hand; the
+# induction step does not finish in the time of make formal.
 
 [options]
 mode prove
