@@ -769,7 +769,8 @@ smaller sizes.
        to 192 or 64
      - ``smtbmc yices``, ``smtbmc bitwuzla``, ``smtbmc boolector``
      - the base case passes, and the induction step was stopped undecided
-       after 1 to 5 minutes each
+       after 15 minutes at the package size (``smtbmc yices``) and after 1
+       to 5 minutes in the other runs
    * - ``raterec_setup.sby`` with one fixed job (Zc 2, K' 19, F 3, Ncb 136,
        k0 78, row lengths 192 and 100)
      - ``smtbmc yices``
