@@ -47,6 +47,15 @@ interface sx_lane_test_if
   logic [ LEG_LEVEL_W-1:0]             beat_level;
   logic                                beat_low;
 
+  // The beat fields that steer the shift network, a cycle ahead, so that
+  // each group can register its own selects
+  logic                                next_valid;
+  logic [             1:0]             next_stage;
+  logic [     SHIFT_W-1:0]             next_rotate;
+  logic [     GROUP_W-1:0]             next_beat_source;
+  logic [ LEG_LEVEL_W-1:0]             next_beat_level;
+  logic                                next_beat_low;
+
   // Response of the group under test
   logic                                resp_valid;
   logic [ GROUP_LANES-1:0][POST_W-1:0] resp_data;
@@ -74,6 +83,12 @@ interface sx_lane_test_if
       output beat_store,
       output beat_level,
       output beat_low,
+      output next_valid,
+      output next_stage,
+      output next_rotate,
+      output next_beat_source,
+      output next_beat_level,
+      output next_beat_low,
       input resp_valid,
       input resp_data,
       input resp_flags
@@ -124,6 +139,12 @@ interface sx_lane_test_if
       input leg_far,
       input beat_source,
       input beat_level,
-      input beat_low
+      input beat_low,
+      input next_valid,
+      input next_stage,
+      input next_rotate,
+      input next_beat_source,
+      input next_beat_level,
+      input next_beat_low
   );
 endinterface

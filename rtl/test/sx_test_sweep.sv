@@ -158,6 +158,11 @@ module sx_test_sweep
   logic         [BEAT_INDEX_W-1:0]              fetch_index;
   logic         [BEAT_INDEX_W-1:0]              beats;
   logic         [SWEEP_BEAT_W-1:0]              program_beat;
+  logic         [     DRIVE_W-1:0]              beat_next;
+  logic                                         beat_valid_next;
+  logic         [ LEG_LEVEL_W-1:0]              beat_level_next;
+  logic                                         beat_low_next;
+  logic         [     GROUP_W-1:0]              beat_source_next;
   logic         [     DRIVE_W-1:0]              beat_q;
   logic                                         beat_valid_q;
   logic         [ LEG_LEVEL_W-1:0]              beat_level_q;
@@ -552,11 +557,13 @@ module sx_test_sweep
     end
   end
 
+  assign beat_valid_next = (state == SWEEP_DRIVE) || issue_now || bank_beat;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       beat_valid_q <= 1'b0;
     end else begin
-      beat_valid_q <= (state == SWEEP_DRIVE) || issue_now || bank_beat;
+      beat_valid_q <= beat_valid_next;
     end
   end
 
@@ -570,40 +577,53 @@ module sx_test_sweep
   // Expand a stored beat with its vector from the table
   assign program_beat = SWEEP_PROGRAM[fetch_index];
 
-  always_ff @(posedge clk) begin
-    beat_store_q <= bank_beat;
+  // Form the next beat. The shift network registers the fields that steer
+  // it from these values, a cycle ahead of the beat register.
+  always_comb begin
+    beat_next        = beat_q;
+    beat_level_next  = beat_level_q;
+    beat_low_next    = beat_low_q;
+    beat_source_next = beat_source_q;
     if (bank_beat) begin
-      beat_q                               <= '0;
-      beat_q[DATA_W-1:0]                   <= bank_beat_data;
-      beat_q[OP_LOW+:2]                    <= NP_OP_PASS;
-      beat_q[CONTROL_LOW+:SWEEP_CONTROL_W] <= SWEEP_CONTROL_PASS;
+      beat_next                               = '0;
+      beat_next[DATA_W-1:0]                   = bank_beat_data;
+      beat_next[OP_LOW+:2]                    = NP_OP_PASS;
+      beat_next[CONTROL_LOW+:SWEEP_CONTROL_W] = SWEEP_CONTROL_PASS;
     end else if (issue_now) begin
-      beat_q                               <= '0;
-      beat_q[DATA_W-1:0]                   <= SWEEP_LEG_VECTORS[issue_beat];
-      beat_q[OP_LOW+:2]                    <= NP_OP_PASS;
-      beat_q[STAGE_LOW+:2]                 <= stage_of(issue_level);
-      beat_q[CONTROL_LOW+:SWEEP_CONTROL_W] <= SWEEP_CONTROL_PASS;
-      beat_level_q                         <= issue_level;
-      beat_low_q                           <= issue_low;
-      beat_source_q                        <= pair_source[issue_pair];
+      beat_next                               = '0;
+      beat_next[DATA_W-1:0]                   = SWEEP_LEG_VECTORS[issue_beat];
+      beat_next[OP_LOW+:2]                    = NP_OP_PASS;
+      beat_next[STAGE_LOW+:2]                 = stage_of(issue_level);
+      beat_next[CONTROL_LOW+:SWEEP_CONTROL_W] = SWEEP_CONTROL_PASS;
+      beat_level_next                         = issue_level;
+      beat_low_next                           = issue_low;
+      beat_source_next                        = pair_source[issue_pair];
     end else if (state == SWEEP_DRIVE) begin
       if (leg_q) begin
-        beat_q                               <= '0;
-        beat_q[DATA_W-1:0]                   <= SWEEP_LEG_VECTORS[fetch_index[LEG_BEAT_W-1:0]];
-        beat_q[OP_LOW+:2]                    <= NP_OP_PASS;
-        beat_q[STAGE_LOW+:2]                 <= stage_of(leg_level_q);
-        beat_q[CONTROL_LOW+:SWEEP_CONTROL_W] <= SWEEP_CONTROL_PASS;
+        beat_next                               = '0;
+        beat_next[DATA_W-1:0]                   = SWEEP_LEG_VECTORS[fetch_index[LEG_BEAT_W-1:0]];
+        beat_next[OP_LOW+:2]                    = NP_OP_PASS;
+        beat_next[STAGE_LOW+:2]                 = stage_of(leg_level_q);
+        beat_next[CONTROL_LOW+:SWEEP_CONTROL_W] = SWEEP_CONTROL_PASS;
       end else begin
-        beat_q[DATA_W-1:0] <= SWEEP_VECTOR_TABLE[program_beat[VECTOR_LOW+:SWEEP_VECTOR_W]];
-        beat_q[DATA_W+:SHIFT_W] <= program_beat[SHIFT_W-1:0];
-        beat_q[OP_LOW+:2] <= program_beat[SHIFT_W+:2];
-        beat_q[STAGE_LOW+:2] <= program_beat[SHIFT_W+2+:2];
-        beat_q[CONTROL_LOW+:SWEEP_CONTROL_W] <= program_beat[PROGRAM_CONTROL_LOW+:SWEEP_CONTROL_W];
+        beat_next[DATA_W-1:0] = SWEEP_VECTOR_TABLE[program_beat[VECTOR_LOW+:SWEEP_VECTOR_W]];
+        beat_next[DATA_W+:SHIFT_W] = program_beat[SHIFT_W-1:0];
+        beat_next[OP_LOW+:2] = program_beat[SHIFT_W+:2];
+        beat_next[STAGE_LOW+:2] = program_beat[SHIFT_W+2+:2];
+        beat_next[CONTROL_LOW+:SWEEP_CONTROL_W] = program_beat[PROGRAM_CONTROL_LOW+:SWEEP_CONTROL_W];
       end
-      beat_level_q  <= leg_level_q;
-      beat_low_q    <= leg_low_q;
-      beat_source_q <= leg_source_q;
+      beat_level_next  = leg_level_q;
+      beat_low_next    = leg_low_q;
+      beat_source_next = leg_source_q;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    beat_store_q  <= bank_beat;
+    beat_q        <= beat_next;
+    beat_level_q  <= beat_level_next;
+    beat_low_q    <= beat_low_next;
+    beat_source_q <= beat_source_next;
   end
 
   // Drive the group under test
@@ -626,6 +646,12 @@ module sx_test_sweep
   assign lane_test.beat_source = beat_source_q;
   assign lane_test.beat_level = beat_level_q;
   assign lane_test.beat_low = beat_low_q;
+  assign lane_test.next_valid = beat_valid_next;
+  assign lane_test.next_stage = beat_next[STAGE_LOW+:2];
+  assign lane_test.next_rotate = beat_next[DATA_W+:SHIFT_W];
+  assign lane_test.next_beat_source = beat_source_next;
+  assign lane_test.next_beat_level = beat_level_next;
+  assign lane_test.next_beat_low = beat_low_next;
 
   // Name the sub-test whose responses come next: the oldest pair in flight
   // in a stream, else the one being driven
