@@ -71,8 +71,8 @@ module sx_shift_network
   // Test modes, one copy per group. The per-group copies here and below are
   // kept apart in synthesis, because merged they would drive every slice
   // from one flop.
-  (* keep *)logic [     GROUPS-1:0]                       test_mode_q;
   (* keep *)logic [     GROUPS-1:0]                       leg_mode_q;
+  logic [     GROUPS-1:0]                       receiver;
   logic [     GROUPS-1:0]                       receiver_q;
   logic                                         leg_far_q;
   logic                                         beat_low_q;
@@ -83,21 +83,18 @@ module sx_shift_network
   zc_t                                          zc_eff_q;
   logic [    SHIFT_W-1:0]                       rotate_eff;
   logic [    SHIFT_W-1:0]                       rotate_low;
-  (* keep *)logic [     GROUPS-1:0][         SHIFT_W-1:0] rotate_high_q;
-  (* keep *)logic [     GROUPS-1:0][         SHIFT_W-1:0] rotate_low_q;
 
-  // Group test rotation and leg levels, with the beat
+  // Group test rotation and leg levels, a cycle ahead of the beat
   logic [    SHIFT_W-1:0]                       test_rotate;
   logic [    SHIFT_W-1:0]                       test_rotate_low;
   logic [     LEVELS-1:0]                       leg_high_level;
   logic [     LEVELS-1:0]                       leg_low_level;
 
   // Level selects per group
-  logic [     GROUPS-1:0][LEVELS_PER_STAGE-1:0] high_zero;
-  logic [     GROUPS-1:0][LEVELS_PER_STAGE-1:0] low_zero;
-  logic [     GROUPS-1:0][    LATER_LEVELS-1:0] high_later;
-  logic [     GROUPS-1:0][    LATER_LEVELS-1:0] low_later;
-  logic [     GROUPS-1:0][         SHIFT_W-1:0] bound_next;
+  logic [     GROUPS-1:0][          LEVELS-1:0] high_select;
+  logic [     GROUPS-1:0][          LEVELS-1:0] low_select;
+  (* keep *)logic [     GROUPS-1:0][          LEVELS-1:0] high_select_q;
+  (* keep *)logic [     GROUPS-1:0][          LEVELS-1:0] low_select_q;
   (* keep *)logic [     GROUPS-1:0][    LATER_LEVELS-1:0] high_first_q;
   (* keep *)logic [     GROUPS-1:0][    LATER_LEVELS-1:0] low_first_q;
   (* keep *)logic [     GROUPS-1:0][         SHIFT_W-1:0] bound_first_q;
@@ -117,8 +114,11 @@ module sx_shift_network
 
   // Group test injection
   logic [     GROUPS-1:0]                       leg_load;
+  logic [     GROUPS-1:0]                       leg_load_next;
   logic [     GROUPS-1:0]                       inject;
   logic [     GROUPS-1:0]                       load_first;
+  (* keep *)logic [     GROUPS-1:0]                       inject_q;
+  (* keep *)logic [     GROUPS-1:0]                       load_first_q;
   logic [     GROUPS-1:0]                       load_second_q;
   logic [GROUP_LANES-1:0][          POST_W-1:0] test_data_late_q;
 
@@ -183,18 +183,23 @@ module sx_shift_network
     end
   end
 
+  // Find the receiver of a leg test
+  always_comb begin
+    for (int q = 0; q < GROUPS; q++) begin
+      receiver[q] = test.active && test.leg && !test.leg_self && test.group == GROUP_W'(q);
+    end
+  end
+
   // Register the test modes. The group, leg kind and receiver hold for a
   // whole test phase, so each group keeps its own copy.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      test_mode_q <= '0;
-      leg_mode_q  <= '0;
-      receiver_q  <= '0;
+      leg_mode_q <= '0;
+      receiver_q <= '0;
     end else begin
       for (int q = 0; q < GROUPS; q++) begin
-        test_mode_q[q] <= test.active;
-        leg_mode_q[q]  <= test.active && test.leg;
-        receiver_q[q]  <= test.active && test.leg && !test.leg_self && test.group == GROUP_W'(q);
+        leg_mode_q[q] <= test.active && test.leg;
+        receiver_q[q] <= receiver[q];
       end
     end
   end
@@ -273,63 +278,51 @@ module sx_shift_network
     rotate_low = SHIFT_W'(zc_eff_q) - rotate_eff;
   end
 
-  // Register the rotation, one copy per group
-  always_ff @(posedge clk) begin
-    for (int q = 0; q < GROUPS; q++) begin
-      rotate_high_q[q] <= rotate_eff;
-      rotate_low_q[q]  <= rotate_low;
-    end
-  end
-
-  // Decode the group test rotation and the leg level of the beat. A group
-  // test rotates within one group, and its upper level bits are zero.
-  assign test_rotate     = SHIFT_W'(test.rotate[LANE_BITS-1:0]);
+  // Decode the group test rotation and the leg level of the next beat. A
+  // group test rotates within one group, and its upper level bits are zero.
+  assign test_rotate     = SHIFT_W'(test.next_rotate[LANE_BITS-1:0]);
   assign test_rotate_low = SHIFT_W'(TEST_ZC) - test_rotate;
 
   always_comb begin
     for (int k = 0; k < LEVELS; k++) begin
-      leg_high_level[k] = !test.beat_low && test.beat_level == LEG_LEVEL_W'(k);
-      leg_low_level[k]  = test.beat_low && test.beat_level == LEG_LEVEL_W'(k);
+      leg_high_level[k] = !test.next_beat_low && test.next_beat_level == LEG_LEVEL_W'(k);
+      leg_low_level[k]  = test.next_beat_low && test.next_beat_level == LEG_LEVEL_W'(k);
     end
   end
 
   // Pick each group's selects from the rotation, the group test or the leg
-  // beat. A leg beat selects one level of its receiver and leaves every
-  // other group on pass-through.
+  // beat, a cycle ahead. A leg beat selects one level of its receiver and
+  // leaves every other group on pass-through. The merge ignores the boundary
+  // of a leg beat, so the low selects carry its level there instead.
   always_comb begin
     for (int q = 0; q < GROUPS; q++) begin
-      if (!test_mode_q[q]) begin
-        high_zero[q]  = rotate_high_q[q][LEVELS_PER_STAGE-1:0];
-        low_zero[q]   = rotate_low_q[q][LEVELS_PER_STAGE-1:0];
-        high_later[q] = rotate_high_q[q][LEVELS-1:LEVELS_PER_STAGE];
-        low_later[q]  = rotate_low_q[q][LEVELS-1:LEVELS_PER_STAGE];
-        bound_next[q] = rotate_low_q[q];
-      end else if (leg_mode_q[q]) begin
-        for (int k = 0; k < LEVELS_PER_STAGE; k++) begin
-          high_zero[q][k] = receiver_q[q] && leg_high_level[k];
-          low_zero[q][k]  = receiver_q[q] && leg_low_level[k];
-        end
-        for (int k = LEVELS_PER_STAGE; k < LEVELS; k++) begin
-          high_later[q][k-LEVELS_PER_STAGE] = receiver_q[q] && leg_high_level[k];
-          low_later[q][k-LEVELS_PER_STAGE]  = receiver_q[q] && leg_low_level[k];
-        end
-        bound_next[q] = test_rotate_low;
+      if (!test.active) begin
+        high_select[q] = rotate_eff;
+        low_select[q]  = rotate_low;
+      end else if (test.leg) begin
+        high_select[q] = receiver[q] ? leg_high_level : '0;
+        low_select[q]  = receiver[q] ? leg_low_level : '0;
       end else begin
-        high_zero[q]  = test_rotate[LEVELS_PER_STAGE-1:0];
-        low_zero[q]   = test_rotate_low[LEVELS_PER_STAGE-1:0];
-        high_later[q] = test_rotate[LEVELS-1:LEVELS_PER_STAGE];
-        low_later[q]  = test_rotate_low[LEVELS-1:LEVELS_PER_STAGE];
-        bound_next[q] = test_rotate_low;
+        high_select[q] = test_rotate;
+        low_select[q]  = test_rotate_low;
       end
+    end
+  end
+
+  // Register the selects, one copy per group
+  always_ff @(posedge clk) begin
+    for (int q = 0; q < GROUPS; q++) begin
+      high_select_q[q] <= high_select[q];
+      low_select_q[q]  <= low_select[q];
     end
   end
 
   // Register the later stages' selects and the merge boundary
   always_ff @(posedge clk) begin
     for (int q = 0; q < GROUPS; q++) begin
-      high_first_q[q]  <= high_later[q];
-      low_first_q[q]   <= low_later[q];
-      bound_first_q[q] <= bound_next[q];
+      high_first_q[q]  <= high_select_q[q][LEVELS-1:LEVELS_PER_STAGE];
+      low_first_q[q]   <= low_select_q[q][LEVELS-1:LEVELS_PER_STAGE];
+      bound_first_q[q] <= low_select_q[q];
       high_second_q[q] <= high_first_q[q][LATER_LEVELS-1:LEVELS_PER_STAGE];
       low_second_q[q]  <= low_first_q[q][LATER_LEVELS-1:LEVELS_PER_STAGE];
     end
@@ -354,8 +347,14 @@ module sx_shift_network
   // Assemble each group's level selects
   always_comb begin
     for (int q = 0; q < GROUPS; q++) begin
-      high_shift[q] = {high_second_q[q], high_first_q[q][LEVELS_PER_STAGE-1:0], high_zero[q]};
-      low_shift[q]  = {low_second_q[q], low_first_q[q][LEVELS_PER_STAGE-1:0], low_zero[q]};
+      high_shift[q] = {
+        high_second_q[q],
+        high_first_q[q][LEVELS_PER_STAGE-1:0],
+        high_select_q[q][LEVELS_PER_STAGE-1:0]
+      };
+      low_shift[q] = {
+        low_second_q[q], low_first_q[q][LEVELS_PER_STAGE-1:0], low_select_q[q][LEVELS_PER_STAGE-1:0]
+      };
       for (int i = 0; i < GROUP_LANES; i++) begin
         take_high[q][i] = merge_below_q[q] || (merge_equal_q[q] && merge_lanes_q[q][i]);
       end
@@ -385,16 +384,32 @@ module sx_shift_network
       leg_load[q] = test.leg && (test.beat_source == GROUP_W'(q) ||
           (!test.leg_self && test.group == GROUP_W'(q) &&
            test.beat_level < LEG_LEVEL_W'(LEG_OWN_LEVELS)));
+      leg_load_next[q] = test.leg && (test.next_beat_source == GROUP_W'(q) ||
+          (!test.leg_self && test.group == GROUP_W'(q) &&
+           test.next_beat_level < LEG_LEVEL_W'(LEG_OWN_LEVELS)));
     end
   end
 
-  // Steer test vectors into the stage input of the group under test
+  // Steer test vectors into the stage input of the group under test. The
+  // network input and the first stage register their loads from the next
+  // beat's fields. The group, leg kind and role hold while beats run, so
+  // their current values stand for the next beat's.
   always_comb begin
     for (int q = 0; q < GROUPS; q++) begin
       logic target;
-      target = test.leg ? leg_load[q] : test.group == GROUP_W'(q);
-      inject[q] = test.active && test.valid && test.stage == 2'd0 && target;
-      load_first[q] = test.active && test.valid && test.stage == 2'd1 && target;
+      target = test.leg ? leg_load_next[q] : test.group == GROUP_W'(q);
+      inject[q] = test.active && test.next_valid && test.next_stage == 2'd0 && target;
+      load_first[q] = test.active && test.next_valid && test.next_stage == 2'd1 && target;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      inject_q     <= '0;
+      load_first_q <= '0;
+    end else begin
+      inject_q     <= inject;
+      load_first_q <= load_first;
     end
   end
 
@@ -480,8 +495,8 @@ module sx_shift_network
         .high_shift    (high_shift[Q]),
         .low_shift     (low_shift[Q]),
         .take_high     (take_high[Q][I]),
-        .inject        (inject[Q]),
-        .load_first    (load_first[Q]),
+        .inject        (inject_q[Q]),
+        .load_first    (load_first_q[Q]),
         .load_second   (load_second_q[Q]),
         .test_data     (test.data[I]),
         .test_data_late(test_data_late_q[I]),

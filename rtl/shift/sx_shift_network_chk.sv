@@ -22,6 +22,16 @@ module sx_shift_network_chk
     input logic                                          test_leg_self,
     input logic                                          test_valid,
     input logic        [               1:0]              test_stage,
+    input logic        [       SHIFT_W-1:0]              test_rotate,
+    input logic        [       GROUP_W-1:0]              test_beat_source,
+    input logic        [               3:0]              test_beat_level,
+    input logic                                          test_beat_low,
+    input logic                                          test_next_valid,
+    input logic        [               1:0]              test_next_stage,
+    input logic        [       SHIFT_W-1:0]              test_next_rotate,
+    input logic        [       GROUP_W-1:0]              test_next_beat_source,
+    input logic        [               3:0]              test_next_beat_level,
+    input logic                                          test_next_beat_low,
     input logic                                          out_valid,
     input logic        [         LANES-1:0][ POST_W-1:0] out_data
 );
@@ -160,28 +170,73 @@ module sx_shift_network_chk
       test_leg_self
   ));
 
+  // Each group registers its test selects from the next beat's fields, so
+  // they must match the beat a cycle later while a test runs
+  a_test_next_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) test_active |=> test_valid == $past(
+      test_next_valid
+  ));
+
+  a_test_next_stage :
+  assert property (@(posedge clk) disable iff (!rst_n) test_active |=> test_stage == $past(
+      test_next_stage
+  ));
+
+  a_test_next_rotate :
+  assert property (@(posedge clk) disable iff (!rst_n) test_active |=> test_rotate == $past(
+      test_next_rotate
+  ));
+
+  a_test_next_beat_source :
+  assert property (@(posedge clk) disable iff (!rst_n) test_active |=> test_beat_source == $past(
+      test_next_beat_source
+  ));
+
+  a_test_next_beat_level :
+  assert property (@(posedge clk) disable iff (!rst_n) test_active |=> test_beat_level == $past(
+      test_next_beat_level
+  ));
+
+  a_test_next_beat_low :
+  assert property (@(posedge clk) disable iff (!rst_n) test_active |=> test_beat_low == $past(
+      test_next_beat_low
+  ));
+
+  a_test_valid_active :
+  assert property (@(posedge clk) disable iff (!rst_n) test_valid |-> test_active);
+
 endmodule
 
 bind sx_shift_network sx_shift_network_chk u_sx_shift_network_chk (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .in_data            (bank.rd_data),
-    .next_rotate        (shift.next_rotate),
-    .next_odd_pass      (shift.next_odd_pass),
-    .valid              (shift.valid),
-    .rotate             (shift.rotate),
-    .odd_pass           (shift.odd_pass),
-    .zc                 (shift.zc),
-    .mode               (repair.mode),
-    .group_enable       (repair.group_enable),
-    .half_high          (repair.half_high),
-    .logical_to_physical(repair.logical_to_physical),
-    .test_active        (test.active),
-    .test_group         (test.group),
-    .test_leg           (test.leg),
-    .test_leg_self      (test.leg_self),
-    .test_valid         (test.valid),
-    .test_stage         (test.stage),
-    .out_valid          (lanes.valid),
-    .out_data           (lanes.data)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .in_data              (bank.rd_data),
+    .next_rotate          (shift.next_rotate),
+    .next_odd_pass        (shift.next_odd_pass),
+    .valid                (shift.valid),
+    .rotate               (shift.rotate),
+    .odd_pass             (shift.odd_pass),
+    .zc                   (shift.zc),
+    .mode                 (repair.mode),
+    .group_enable         (repair.group_enable),
+    .half_high            (repair.half_high),
+    .logical_to_physical  (repair.logical_to_physical),
+    .test_active          (test.active),
+    .test_group           (test.group),
+    .test_leg             (test.leg),
+    .test_leg_self        (test.leg_self),
+    .test_valid           (test.valid),
+    .test_stage           (test.stage),
+    .test_rotate          (test.rotate),
+    .test_beat_source     (test.beat_source),
+    .test_beat_level      (test.beat_level),
+    .test_beat_low        (test.beat_low),
+    .test_next_valid      (test.next_valid),
+    .test_next_stage      (test.next_stage),
+    .test_next_rotate     (test.next_rotate),
+    .test_next_beat_source(test.next_beat_source),
+    .test_next_beat_level (test.next_beat_level),
+    .test_next_beat_low   (test.next_beat_low),
+    .out_valid            (lanes.valid),
+    .out_data             (lanes.data)
 );

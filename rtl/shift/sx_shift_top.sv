@@ -28,6 +28,12 @@ module sx_shift_top
     input  logic        [               3:0]              test_leg_level,
     input  logic                                          test_leg_low,
     input  logic                                          test_leg_far,
+    input  logic                                          test_next_valid,
+    input  logic        [               1:0]              test_next_stage,
+    input  logic        [       SHIFT_W-1:0]              test_next_rotate,
+    input  logic        [       GROUP_W-1:0]              test_next_leg_source,
+    input  logic        [               3:0]              test_next_leg_level,
+    input  logic                                          test_next_leg_low,
     output logic                                          lanes_valid,
     output logic        [         LANES-1:0][ POST_W-1:0] lanes_data
 );
@@ -65,6 +71,12 @@ module sx_shift_top
   assign test_if.leg_level             = test_leg_level;
   assign test_if.leg_low               = test_leg_low;
   assign test_if.leg_far               = test_leg_far;
+  assign test_if.next_valid            = test_next_valid;
+  assign test_if.next_stage            = test_next_stage;
+  assign test_if.next_rotate           = test_next_rotate;
+  assign test_if.next_beat_source      = test_next_leg_source;
+  assign test_if.next_beat_level       = test_next_leg_level;
+  assign test_if.next_beat_low         = test_next_leg_low;
   assign lanes_valid                   = lanes_if.valid;
   assign lanes_data                    = lanes_if.data;
 

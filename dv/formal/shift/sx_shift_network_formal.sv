@@ -115,6 +115,12 @@ module sx_shift_network_formal
   assign test.beat_store = 1'b0;
   assign test.beat_level = '0;
   assign test.beat_low = 1'b0;
+  assign test.next_valid = 1'b0;
+  assign test.next_stage = '0;
+  assign test.next_rotate = '0;
+  assign test.next_beat_source = '0;
+  assign test.next_beat_level = '0;
+  assign test.next_beat_low = 1'b0;
 
   sx_shift_network u_network (
       .clk   (clk),

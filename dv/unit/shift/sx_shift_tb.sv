@@ -111,8 +111,8 @@ module sx_shift_tb;
     $display("shift: %0d beats in %0d cases", beats, cases);
   end
 
-  // Drive one beat per cycle, and the rotation of the following beat a cycle
-  // ahead of its data
+  // Drive one beat per cycle, and the rotation and test steering of the
+  // following beat a cycle ahead of its data
   assign current   = beat_t'(config_mem[(issued<beats)?issued : beats-1][BEAT_BITS-1:0]);
   assign following = beat_t'(config_mem[(issued+1<beats)?issued+1 : beats-1][BEAT_BITS-1:0]);
 
@@ -120,11 +120,23 @@ module sx_shift_tb;
     beat_t beat;
     logic [LANES*POST_W-1:0] data;
     if (!rst_n) begin
-      shift_if.next_rotate   <= current.rotate;
-      shift_if.next_odd_pass <= current.odd_pass;
+      shift_if.next_rotate     <= current.rotate;
+      shift_if.next_odd_pass   <= current.odd_pass;
+      test_if.next_valid       <= current.test_valid;
+      test_if.next_stage       <= current.test_stage;
+      test_if.next_rotate      <= current.test_rotate;
+      test_if.next_beat_source <= current.test_leg_source;
+      test_if.next_beat_level  <= current.test_leg_level;
+      test_if.next_beat_low    <= current.test_leg_low;
     end else begin
-      shift_if.next_rotate   <= following.rotate;
-      shift_if.next_odd_pass <= following.odd_pass;
+      shift_if.next_rotate     <= following.rotate;
+      shift_if.next_odd_pass   <= following.odd_pass;
+      test_if.next_valid       <= following.test_valid && issued + 1 < beats;
+      test_if.next_stage       <= following.test_stage;
+      test_if.next_rotate      <= following.test_rotate;
+      test_if.next_beat_source <= following.test_leg_source;
+      test_if.next_beat_level  <= following.test_leg_level;
+      test_if.next_beat_low    <= following.test_leg_low;
     end
     if (!rst_n || issued >= beats) begin
       shift_if.valid <= 1'b0;
