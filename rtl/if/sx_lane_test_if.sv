@@ -48,10 +48,13 @@ interface sx_lane_test_if
   logic                                beat_low;
 
   // The beat fields that steer the shift network, a cycle ahead, so that
-  // each group can register its own selects
+  // each group can register its own selects. The network rotates within a
+  // group and leaves the upper rotation bits unread.
   logic                                next_valid;
   logic [             1:0]             next_stage;
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [     SHIFT_W-1:0]             next_rotate;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [     GROUP_W-1:0]             next_beat_source;
   logic [ LEG_LEVEL_W-1:0]             next_beat_level;
   logic                                next_beat_low;
