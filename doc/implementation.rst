@@ -638,21 +638,42 @@ In the shift network, the sequencer gives the rotation in the read issue
 cycle, one cycle before the column, as ``next_rotate`` and ``next_odd_pass``
 of ``sx_shift_if``, and the network reduces it in that cycle and registers
 it once per group for all three stages. The repair mode and the lifting size
-reach it only through registers that change between code blocks. In a group
-test the first stage's selects still come from the test engine's rotation
-and beat fields without a register of the group. The engine gives these
-fields only in the cycle of the beat, so a register in each group needs them
-a cycle ahead from the engine, and a register on the beat path instead would
-add a cycle to the group test, whose timing ``make test-shift`` checks.
+reach it only through registers that change between code blocks.
+
+A group test is steered the same way. The sweep engine forms each beat a
+cycle before it drives it, and gives the fields that steer the network from
+that cycle as ``next_valid``, ``next_stage``, ``next_rotate``,
+``next_beat_source``, ``next_beat_level`` and ``next_beat_low`` of
+``sx_lane_test_if``. In that cycle each group picks its level selects (the
+decode rotation, the test rotation, or the one-hot level of a leg beat in
+its receiver) and the loads of its network input and first stage register,
+and registers them beside the decode selects. The group, leg kind and role
+are taken from the same cycle, because they do not change while beats run.
+Every first-stage select and load of a slice therefore leaves a register
+of its own group in both modes, and each beat keeps its cycle. Only the test
+vectors enter in the beat's own cycle, as the bank's read data does. The
+checkers ``sx_test_sweep_chk`` and ``sx_shift_network_chk`` assert that each
+``next_*`` field equals its beat field a cycle later while a test runs.
 
 Yosys merges flops that have the same inputs, which would fold the copies
 of each group back into one flop that drives every lane. The copies are
 declared ``(* keep *)`` in the RTL, and ``syn/synth.tcl`` marks the flops
-that drive such a signal keep before the first ``opt``. With this,
-``make synth UNIT=sx_shift_top`` gives 369,660 cells, 22,686 flops (21,678
-without the keep), 42,167 µm² and a worst slack of 785.5 ps (register to
-register 1,737.1 ps), with Yosys 16 minutes and OpenSTA 3 minutes. The
-array alone (``make synth UNIT=sx_np_top``) gave 651,615 cells and a worst
+that drive such a signal keep before the first ``opt``. The leg mode
+(``leg_mode_q``) is still mapped to one flop for all groups, as the test
+mode was before this change, for a reason not yet found. It drives only the
+merge registers. With this, ``make synth UNIT=sx_shift_top`` gives 369,413 cells,
+22,736 flops, 42,150 µm² and a worst slack of 1,189.4 ps (register to
+register 2,267.3 ps), with Yosys 3 minutes and OpenSTA 2 minutes. The worst
+path carries a test vector from ``test_data`` through the first stage into a
+slice's stage register, within the 1,200 ps input delay. A report from the
+lane-test ports on the same netlist (OpenSTA, outside ``make synth``) finds
+no path from any other lane-test field to a slice register, and the worst
+path from one of them ends at a group's select register with 1,413.5 ps of
+slack (``test_group`` into ``high_select_q``). Before the group test selects
+were registered, the same run gave 369,688 cells, 22,686 flops, 42,166 µm²
+and a worst slack of 787.5 ps, from ``test_leg_level`` into a slice's stage
+register. An earlier run without the keep gave 21,678 flops. The array
+alone (``make synth UNIT=sx_np_top``) gave 651,615 cells and a worst
 slack of -8,945.2 ps before its change, on the lane index (``a_index[1]``,
 1,625 load pins), and its run after the change was stopped by the one-hour
 limit on a loaded machine.
