@@ -171,34 +171,35 @@ module sx_shift_network_chk
   ));
 
   // Each group registers its test selects from the next beat's fields, so
-  // they must match the beat a cycle later while a test runs
+  // they must match the beat a cycle later while a test runs. Between beats
+  // the selects are unused.
   a_test_next_valid :
   assert property (@(posedge clk) disable iff (!rst_n) test_active |=> test_valid == $past(
       test_next_valid
   ));
 
   a_test_next_stage :
-  assert property (@(posedge clk) disable iff (!rst_n) test_active |=> test_stage == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) test_active && test_next_valid |=> test_stage == $past(
       test_next_stage
   ));
 
   a_test_next_rotate :
-  assert property (@(posedge clk) disable iff (!rst_n) test_active |=> test_rotate == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) test_active && test_next_valid |=> test_rotate == $past(
       test_next_rotate
   ));
 
   a_test_next_beat_source :
-  assert property (@(posedge clk) disable iff (!rst_n) test_active |=> test_beat_source == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) test_active && test_next_valid |=> test_beat_source == $past(
       test_next_beat_source
   ));
 
   a_test_next_beat_level :
-  assert property (@(posedge clk) disable iff (!rst_n) test_active |=> test_beat_level == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) test_active && test_next_valid |=> test_beat_level == $past(
       test_next_beat_level
   ));
 
   a_test_next_beat_low :
-  assert property (@(posedge clk) disable iff (!rst_n) test_active |=> test_beat_low == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) test_active && test_next_valid |=> test_beat_low == $past(
       test_next_beat_low
   ));
 

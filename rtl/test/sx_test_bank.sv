@@ -11,6 +11,7 @@ module sx_test_bank
     input  logic                          start,
     input  logic [           GROUP_W-1:0] group,
     output logic                          beat,
+    output logic                          beat_ahead,
     output logic [GROUP_LANES*POST_W-1:0] beat_data,
     output logic                          done,
     output logic                          pass,
@@ -91,6 +92,8 @@ module sx_test_bank
   assign load_data = (step == STEP_W'(LOAD_FIRST)) ? SWEEP_BANK_VECTORS[0] : SWEEP_BANK_VECTORS[1];
   assign beat = (state == BANK_RUN) &&
       (step == STEP_W'(DECODE_FIRST) || step == STEP_W'(DECODE_SECOND));
+  assign beat_ahead = (state == BANK_RUN) &&
+      (step == STEP_W'(DECODE_FIRST - 1) || step == STEP_W'(DECODE_SECOND - 1));
   assign beat_data = (step == STEP_W'(DECODE_FIRST)) ?
       SWEEP_BANK_VECTORS[SWEEP_BANK_LOAD_WRITES] : SWEEP_BANK_VECTORS[SWEEP_BANK_LOAD_WRITES+1];
 

@@ -132,6 +132,8 @@ module sx_test_sweep
   // Stream issue
   logic         [      PAIR_W-1:0]              issue_pair;
   logic         [  LEG_BEAT_W-1:0]              issue_beat;
+  logic         [      PAIR_W-1:0]              issue_pair_next;
+  logic         [  LEG_BEAT_W-1:0]              issue_beat_next;
   logic                                         issue_now;
   logic                                         issue_last;
   logic         [ LEG_LEVEL_W-1:0]              issue_level;
@@ -142,6 +144,7 @@ module sx_test_sweep
   logic         [     QUEUE_W-1:0]              queue_head;
   logic         [     QUEUE_W-1:0]              queue_tail;
   logic         [       QUEUE_W:0]              queue_count;
+  logic         [       QUEUE_W:0]              queue_count_next;
   logic         [  LEG_BEAT_W-1:0]              resp_beat;
   logic         [      PAIR_W-1:0]              head_pair;
   logic                                         resp_last;
@@ -150,25 +153,41 @@ module sx_test_sweep
   logic         [SWEEP_MISR_W-1:0]              check_misr_q;
   logic         [      PAIR_W-1:0]              check_pair_q;
   logic                                         stream_fail_q;
+  logic                                         stream_fail_next;
   logic                                         check_fail;
   logic                                         stream_start;
   logic         [      PAIR_W-1:0]              fail_pair_q;
 
   // Program fetch and drive
   logic         [BEAT_INDEX_W-1:0]              fetch_index;
+  logic         [BEAT_INDEX_W-1:0]              fetch_next;
   logic         [BEAT_INDEX_W-1:0]              beats;
   logic         [SWEEP_BEAT_W-1:0]              program_beat;
-  logic         [     DRIVE_W-1:0]              beat_next;
-  logic                                         beat_valid_next;
-  logic         [ LEG_LEVEL_W-1:0]              beat_level_next;
-  logic                                         beat_low_next;
-  logic         [     GROUP_W-1:0]              beat_source_next;
   logic         [     DRIVE_W-1:0]              beat_q;
   logic                                         beat_valid_q;
   logic         [ LEG_LEVEL_W-1:0]              beat_level_q;
   logic                                         beat_low_q;
   logic         [     GROUP_W-1:0]              beat_source_q;
   logic                                         beat_store_q;
+
+  // Shift network steering of the beat after next, registered a cycle ahead
+  // of the beat itself
+  logic                                         drive_ahead;
+  logic                                         stream_ahead;
+  logic                                         issue_ahead;
+  logic                                         bank_beat_ahead;
+  logic         [SWEEP_BEAT_W-1:0]              program_ahead;
+  logic         [             1:0]              stage_ahead;
+  logic         [     SHIFT_W-1:0]              rotate_ahead;
+  logic         [ LEG_LEVEL_W-1:0]              level_ahead;
+  logic                                         low_ahead;
+  logic         [     GROUP_W-1:0]              source_ahead;
+  logic                                         next_valid_q;
+  logic         [             1:0]              next_stage_q;
+  logic         [     SHIFT_W-1:0]              next_rotate_q;
+  logic         [ LEG_LEVEL_W-1:0]              next_level_q;
+  logic                                         next_low_q;
+  logic         [     GROUP_W-1:0]              next_source_q;
 
   // Responses
   logic         [SWEEP_MISR_W-1:0]              misr_q;
@@ -289,18 +308,27 @@ module sx_test_sweep
       !stream_fail_q && pair_usable[issue_pair] && queue_count < (QUEUE_W + 1)'(QUEUE_DEPTH - 1);
   assign issue_last = issue_now && (issue_beat == LEG_BEAT_W'(SWEEP_LEG_BEATS - 1));
 
+  always_comb begin
+    issue_pair_next = issue_pair;
+    issue_beat_next = issue_beat;
+    if (state != SWEEP_STREAM) begin
+      issue_pair_next = '0;
+      issue_beat_next = '0;
+    end else if (issue_pair < PAIR_W'(LEG_PAIRS) && !pair_usable[issue_pair]) begin
+      issue_pair_next = issue_pair + 1'b1;
+    end else if (issue_now) begin
+      issue_beat_next = issue_last ? '0 : issue_beat + 1'b1;
+      if (issue_last) issue_pair_next = issue_pair + 1'b1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       issue_pair <= '0;
       issue_beat <= '0;
-    end else if (state != SWEEP_STREAM) begin
-      issue_pair <= '0;
-      issue_beat <= '0;
-    end else if (issue_pair < PAIR_W'(LEG_PAIRS) && !pair_usable[issue_pair]) begin
-      issue_pair <= issue_pair + 1'b1;
-    end else if (issue_now) begin
-      issue_beat <= issue_last ? '0 : issue_beat + 1'b1;
-      if (issue_last) issue_pair <= issue_pair + 1'b1;
+    end else begin
+      issue_pair <= issue_pair_next;
+      issue_beat <= issue_beat_next;
     end
   end
 
@@ -311,6 +339,9 @@ module sx_test_sweep
   assign stream_misr = {(resp_beat == '0) ? '0 : misr_q[SWEEP_MISR_W-2:0], 1'b0} ^
       ((resp_beat != '0 && misr_q[SWEEP_MISR_W-1]) ? SWEEP_MISR_POLY : '0) ^ response;
 
+  assign queue_count_next = (state == SWEEP_SETTLE) ? '0 :
+      queue_count + (QUEUE_W + 1)'(issue_last) - (QUEUE_W + 1)'(resp_last);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       queue_head  <= '0;
@@ -320,7 +351,7 @@ module sx_test_sweep
     end else if (state == SWEEP_SETTLE) begin
       queue_head  <= '0;
       queue_tail  <= '0;
-      queue_count <= '0;
+      queue_count <= queue_count_next;
       resp_beat   <= '0;
     end else begin
       if (issue_last) begin
@@ -331,11 +362,14 @@ module sx_test_sweep
         resp_beat <= resp_last ? '0 : resp_beat + 1'b1;
       end
       if (resp_last) queue_head <= queue_head + 1'b1;
-      queue_count <= queue_count + (QUEUE_W + 1)'(issue_last) - (QUEUE_W + 1)'(resp_last);
+      queue_count <= queue_count_next;
     end
   end
 
   // Check each pair one cycle after its last response; keep the first failure
+  assign stream_fail_next = (state != SWEEP_SETTLE) && (stream_fail_q || check_fail ||
+      (state == SWEEP_DRAIN && timer == TIMER_W'(RESP_TIMEOUT) && queue_count != '0));
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       check_q       <= 1'b0;
@@ -343,17 +377,16 @@ module sx_test_sweep
       fail_pair_q   <= '0;
     end else if (state == SWEEP_SETTLE) begin
       check_q       <= 1'b0;
-      stream_fail_q <= 1'b0;
+      stream_fail_q <= stream_fail_next;
     end else begin
-      check_q <= resp_last;
+      check_q       <= resp_last;
+      stream_fail_q <= stream_fail_next;
       if (check_fail) begin
-        stream_fail_q <= 1'b1;
-        fail_pair_q   <= check_pair_q;
+        fail_pair_q <= check_pair_q;
       end
       if (state == SWEEP_DRAIN && timer == TIMER_W'(RESP_TIMEOUT) && queue_count != '0 &&
           !stream_fail_q) begin
-        stream_fail_q <= 1'b1;
-        fail_pair_q   <= head_pair;
+        fail_pair_q <= head_pair;
       end
     end
   end
@@ -545,25 +578,21 @@ module sx_test_sweep
   // Fetch the stored beats
   assign beats = leg_q ? BEAT_INDEX_W'(SWEEP_LEG_BEATS) : BEAT_INDEX_W'(SWEEP_BEATS);
 
+  assign fetch_next = (state == SWEEP_DRIVE) ? fetch_index + 1'b1 : '0;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fetch_index <= '0;
     end else begin
-      if (state == SWEEP_DRIVE) begin
-        fetch_index <= fetch_index + 1'b1;
-      end else begin
-        fetch_index <= '0;
-      end
+      fetch_index <= fetch_next;
     end
   end
-
-  assign beat_valid_next = (state == SWEEP_DRIVE) || issue_now || bank_beat;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       beat_valid_q <= 1'b0;
     end else begin
-      beat_valid_q <= beat_valid_next;
+      beat_valid_q <= (state == SWEEP_DRIVE) || issue_now || bank_beat;
     end
   end
 
@@ -577,53 +606,100 @@ module sx_test_sweep
   // Expand a stored beat with its vector from the table
   assign program_beat = SWEEP_PROGRAM[fetch_index];
 
-  // Form the next beat. The shift network registers the fields that steer
-  // it from these values, a cycle ahead of the beat register.
-  always_comb begin
-    beat_next        = beat_q;
-    beat_level_next  = beat_level_q;
-    beat_low_next    = beat_low_q;
-    beat_source_next = beat_source_q;
+  always_ff @(posedge clk) begin
+    beat_store_q <= bank_beat;
     if (bank_beat) begin
-      beat_next                               = '0;
-      beat_next[DATA_W-1:0]                   = bank_beat_data;
-      beat_next[OP_LOW+:2]                    = NP_OP_PASS;
-      beat_next[CONTROL_LOW+:SWEEP_CONTROL_W] = SWEEP_CONTROL_PASS;
+      beat_q                               <= '0;
+      beat_q[DATA_W-1:0]                   <= bank_beat_data;
+      beat_q[OP_LOW+:2]                    <= NP_OP_PASS;
+      beat_q[CONTROL_LOW+:SWEEP_CONTROL_W] <= SWEEP_CONTROL_PASS;
     end else if (issue_now) begin
-      beat_next                               = '0;
-      beat_next[DATA_W-1:0]                   = SWEEP_LEG_VECTORS[issue_beat];
-      beat_next[OP_LOW+:2]                    = NP_OP_PASS;
-      beat_next[STAGE_LOW+:2]                 = stage_of(issue_level);
-      beat_next[CONTROL_LOW+:SWEEP_CONTROL_W] = SWEEP_CONTROL_PASS;
-      beat_level_next                         = issue_level;
-      beat_low_next                           = issue_low;
-      beat_source_next                        = pair_source[issue_pair];
+      beat_q                               <= '0;
+      beat_q[DATA_W-1:0]                   <= SWEEP_LEG_VECTORS[issue_beat];
+      beat_q[OP_LOW+:2]                    <= NP_OP_PASS;
+      beat_q[STAGE_LOW+:2]                 <= stage_of(issue_level);
+      beat_q[CONTROL_LOW+:SWEEP_CONTROL_W] <= SWEEP_CONTROL_PASS;
+      beat_level_q                         <= issue_level;
+      beat_low_q                           <= issue_low;
+      beat_source_q                        <= pair_source[issue_pair];
     end else if (state == SWEEP_DRIVE) begin
       if (leg_q) begin
-        beat_next                               = '0;
-        beat_next[DATA_W-1:0]                   = SWEEP_LEG_VECTORS[fetch_index[LEG_BEAT_W-1:0]];
-        beat_next[OP_LOW+:2]                    = NP_OP_PASS;
-        beat_next[STAGE_LOW+:2]                 = stage_of(leg_level_q);
-        beat_next[CONTROL_LOW+:SWEEP_CONTROL_W] = SWEEP_CONTROL_PASS;
+        beat_q                               <= '0;
+        beat_q[DATA_W-1:0]                   <= SWEEP_LEG_VECTORS[fetch_index[LEG_BEAT_W-1:0]];
+        beat_q[OP_LOW+:2]                    <= NP_OP_PASS;
+        beat_q[STAGE_LOW+:2]                 <= stage_of(leg_level_q);
+        beat_q[CONTROL_LOW+:SWEEP_CONTROL_W] <= SWEEP_CONTROL_PASS;
       end else begin
-        beat_next[DATA_W-1:0] = SWEEP_VECTOR_TABLE[program_beat[VECTOR_LOW+:SWEEP_VECTOR_W]];
-        beat_next[DATA_W+:SHIFT_W] = program_beat[SHIFT_W-1:0];
-        beat_next[OP_LOW+:2] = program_beat[SHIFT_W+:2];
-        beat_next[STAGE_LOW+:2] = program_beat[SHIFT_W+2+:2];
-        beat_next[CONTROL_LOW+:SWEEP_CONTROL_W] = program_beat[PROGRAM_CONTROL_LOW+:SWEEP_CONTROL_W];
+        beat_q[DATA_W-1:0] <= SWEEP_VECTOR_TABLE[program_beat[VECTOR_LOW+:SWEEP_VECTOR_W]];
+        beat_q[DATA_W+:SHIFT_W] <= program_beat[SHIFT_W-1:0];
+        beat_q[OP_LOW+:2] <= program_beat[SHIFT_W+:2];
+        beat_q[STAGE_LOW+:2] <= program_beat[SHIFT_W+2+:2];
+        beat_q[CONTROL_LOW+:SWEEP_CONTROL_W] <= program_beat[PROGRAM_CONTROL_LOW+:SWEEP_CONTROL_W];
       end
-      beat_level_next  = leg_level_q;
-      beat_low_next    = leg_low_q;
-      beat_source_next = leg_source_q;
+      beat_level_q  <= leg_level_q;
+      beat_low_q    <= leg_low_q;
+      beat_source_q <= leg_source_q;
+    end
+  end
+
+  // Foresee the beat of the next cycle from the next state of the drive,
+  // the stream issue and the bank step. A drive or a stream starts only at
+  // the end of a settle, and the leg fields and phase never change in the
+  // cycle before one of its beats, so their present values stand for the
+  // next ones.
+  assign drive_ahead = (state == SWEEP_SETTLE && timer == TIMER_W'(SETTLE_CYCLES - 1) &&
+      !streaming) || (state == SWEEP_DRIVE && fetch_index != beats - 1'b1);
+  assign stream_ahead = (state == SWEEP_SETTLE && timer == TIMER_W'(SETTLE_CYCLES - 1) &&
+      streaming) || (state == SWEEP_STREAM && issue_pair != PAIR_W'(LEG_PAIRS) && !stream_fail_q);
+  assign issue_ahead = stream_ahead && (issue_pair_next < PAIR_W'(LEG_PAIRS)) && !stream_fail_next &&
+      pair_usable[issue_pair_next] && queue_count_next < (QUEUE_W + 1)'(QUEUE_DEPTH - 1);
+  assign program_ahead = SWEEP_PROGRAM[fetch_next];
+
+  always_comb begin
+    stage_ahead  = next_stage_q;
+    rotate_ahead = next_rotate_q;
+    level_ahead  = next_level_q;
+    low_ahead    = next_low_q;
+    source_ahead = next_source_q;
+    if (bank_beat_ahead) begin
+      stage_ahead  = '0;
+      rotate_ahead = '0;
+    end else if (issue_ahead) begin
+      stage_ahead  = stage_of(LEG_LEVEL_W'(issue_pair_next >> 1));
+      rotate_ahead = '0;
+      level_ahead  = LEG_LEVEL_W'(issue_pair_next >> 1);
+      low_ahead    = issue_pair_next[0];
+      source_ahead = pair_source[issue_pair_next];
+    end else if (drive_ahead) begin
+      if (leg_q) begin
+        stage_ahead  = stage_of(leg_level_q);
+        rotate_ahead = '0;
+      end else begin
+        stage_ahead  = program_ahead[SHIFT_W+2+:2];
+        rotate_ahead = program_ahead[SHIFT_W-1:0];
+      end
+      level_ahead  = leg_level_q;
+      low_ahead    = leg_low_q;
+      source_ahead = leg_source_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    beat_store_q  <= bank_beat;
-    beat_q        <= beat_next;
-    beat_level_q  <= beat_level_next;
-    beat_low_q    <= beat_low_next;
-    beat_source_q <= beat_source_next;
+    if (!rst_n) begin
+      next_valid_q  <= 1'b0;
+      next_stage_q  <= '0;
+      next_rotate_q <= '0;
+      next_level_q  <= '0;
+      next_low_q    <= 1'b0;
+      next_source_q <= '0;
+    end else begin
+      next_valid_q  <= drive_ahead || issue_ahead || bank_beat_ahead;
+      next_stage_q  <= stage_ahead;
+      next_rotate_q <= rotate_ahead;
+      next_level_q  <= level_ahead;
+      next_low_q    <= low_ahead;
+      next_source_q <= source_ahead;
+    end
   end
 
   // Drive the group under test
@@ -646,12 +722,12 @@ module sx_test_sweep
   assign lane_test.beat_source = beat_source_q;
   assign lane_test.beat_level = beat_level_q;
   assign lane_test.beat_low = beat_low_q;
-  assign lane_test.next_valid = beat_valid_next;
-  assign lane_test.next_stage = beat_next[STAGE_LOW+:2];
-  assign lane_test.next_rotate = beat_next[DATA_W+:SHIFT_W];
-  assign lane_test.next_beat_source = beat_source_next;
-  assign lane_test.next_beat_level = beat_level_next;
-  assign lane_test.next_beat_low = beat_low_next;
+  assign lane_test.next_valid = next_valid_q;
+  assign lane_test.next_stage = next_stage_q;
+  assign lane_test.next_rotate = next_rotate_q;
+  assign lane_test.next_beat_source = next_source_q;
+  assign lane_test.next_beat_level = next_level_q;
+  assign lane_test.next_beat_low = next_low_q;
 
   // Name the sub-test whose responses come next: the oldest pair in flight
   // in a stream, else the one being driven
@@ -676,6 +752,7 @@ module sx_test_sweep
       .start     (bank_start),
       .group     (group),
       .beat      (bank_beat),
+      .beat_ahead(bank_beat_ahead),
       .beat_data (bank_beat_data),
       .done      (bank_done),
       .pass      (bank_pass),

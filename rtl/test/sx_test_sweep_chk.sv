@@ -33,28 +33,34 @@ module sx_test_sweep_chk
   a_request_held :
   assert property (@(posedge clk) disable iff (!rst_n) active |=> test_request || !active);
 
-  // Give the fields that steer the shift network a cycle ahead of the beat
+  // Foresee each beat's shift network steering a cycle ahead
   a_next_valid :
   assert property (@(posedge clk) disable iff (!rst_n) active |=> valid == $past(next_valid));
 
   a_next_stage :
-  assert property (@(posedge clk) disable iff (!rst_n) active |=> stage == $past(next_stage));
+  assert property (@(posedge clk) disable iff (!rst_n) active && next_valid |=> stage == $past(
+      next_stage
+  ));
 
   a_next_rotate :
-  assert property (@(posedge clk) disable iff (!rst_n) active |=> rotate == $past(next_rotate));
+  assert property (@(posedge clk) disable iff (!rst_n) active && next_valid |=> rotate == $past(
+      next_rotate
+  ));
 
   a_next_beat_source :
-  assert property (@(posedge clk) disable iff (!rst_n) active |=> beat_source == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) active && next_valid |=> beat_source == $past(
       next_beat_source
   ));
 
   a_next_beat_level :
-  assert property (@(posedge clk) disable iff (!rst_n) active |=> beat_level == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) active && next_valid |=> beat_level == $past(
       next_beat_level
   ));
 
   a_next_beat_low :
-  assert property (@(posedge clk) disable iff (!rst_n) active |=> beat_low == $past(next_beat_low));
+  assert property (@(posedge clk) disable iff (!rst_n) active && next_valid |=> beat_low == $past(
+      next_beat_low
+  ));
 
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |=> !test_request && !active);
