@@ -176,7 +176,8 @@ module sx_test_sweep
   logic                                         stream_ahead;
   logic                                         issue_ahead;
   logic                                         bank_beat_ahead;
-  logic         [SWEEP_BEAT_W-1:0]              program_ahead;
+  logic         [             1:0]              program_stage_ahead;
+  logic         [     SHIFT_W-1:0]              program_rotate_ahead;
   logic         [             1:0]              stage_ahead;
   logic         [     SHIFT_W-1:0]              rotate_ahead;
   logic         [ LEG_LEVEL_W-1:0]              level_ahead;
@@ -653,7 +654,8 @@ module sx_test_sweep
       streaming) || (state == SWEEP_STREAM && issue_pair != PAIR_W'(LEG_PAIRS) && !stream_fail_q);
   assign issue_ahead = stream_ahead && (issue_pair_next < PAIR_W'(LEG_PAIRS)) && !stream_fail_next &&
       pair_usable[issue_pair_next] && queue_count_next < (QUEUE_W + 1)'(QUEUE_DEPTH - 1);
-  assign program_ahead = SWEEP_PROGRAM[fetch_next];
+  assign program_stage_ahead = SWEEP_PROGRAM[fetch_next][SHIFT_W+2+:2];
+  assign program_rotate_ahead = SWEEP_PROGRAM[fetch_next][SHIFT_W-1:0];
 
   always_comb begin
     stage_ahead  = next_stage_q;
@@ -675,8 +677,8 @@ module sx_test_sweep
         stage_ahead  = stage_of(leg_level_q);
         rotate_ahead = '0;
       end else begin
-        stage_ahead  = program_ahead[SHIFT_W+2+:2];
-        rotate_ahead = program_ahead[SHIFT_W-1:0];
+        stage_ahead  = program_stage_ahead;
+        rotate_ahead = program_rotate_ahead;
       end
       level_ahead  = leg_level_q;
       low_ahead    = leg_low_q;
