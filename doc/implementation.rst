@@ -640,20 +640,25 @@ of ``sx_shift_if``, and the network reduces it in that cycle and registers
 it once per group for all three stages. The repair mode and the lifting size
 reach it only through registers that change between code blocks.
 
-A group test is steered the same way. The sweep engine forms each beat a
-cycle before it drives it, and gives the fields that steer the network from
-that cycle as ``next_valid``, ``next_stage``, ``next_rotate``,
+A group test is steered the same way. The sweep engine foresees each beat a
+cycle before its beat register loads it, from the next state of its drive,
+its stream issue and its bank step, and registers the fields that steer the
+network as ``next_valid``, ``next_stage``, ``next_rotate``,
 ``next_beat_source``, ``next_beat_level`` and ``next_beat_low`` of
-``sx_lane_test_if``. In that cycle each group picks its level selects (the
-decode rotation, the test rotation, or the one-hot level of a leg beat in
-its receiver) and the loads of its network input and first stage register,
-and registers them beside the decode selects. The group, leg kind and role
-are taken from the same cycle, because they do not change while beats run.
+``sx_lane_test_if``. These reach the network a cycle before the beat, from
+registers as the sequencer's rotation does. In that cycle each group picks
+its level selects (the decode rotation, the test rotation, or the one-hot
+level of a leg beat in its receiver) and the loads of its network input and
+first stage register, and registers them beside the decode selects. The
+group, leg kind and role are taken from the same cycle, because they do not
+change while beats run. Between beats the steering registers hold their own
+value and the selects are unused.
 Every first-stage select and load of a slice therefore leaves a register
 of its own group in both modes, and each beat keeps its cycle. Only the test
 vectors enter in the beat's own cycle, as the bank's read data does. The
-checkers ``sx_test_sweep_chk`` and ``sx_shift_network_chk`` assert that each
-``next_*`` field equals its beat field a cycle later while a test runs.
+checkers ``sx_test_sweep_chk`` and ``sx_shift_network_chk`` assert that
+``next_valid`` equals the beat's valid a cycle later while a test runs, and
+that every other ``next_*`` field of a valid beat equals its beat field.
 
 Yosys merges flops that have the same inputs, which would fold the copies
 of each group back into one flop that drives every lane. The copies are
