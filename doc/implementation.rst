@@ -646,28 +646,28 @@ its stream issue and its bank step, and registers the fields that steer the
 network as ``next_valid``, ``next_stage``, ``next_rotate``,
 ``next_beat_source``, ``next_beat_level`` and ``next_beat_low`` of
 ``sx_lane_test_if``. These reach the network a cycle before the beat, from
-registers as the sequencer's rotation does. In that cycle each group picks
-its level selects (the decode rotation, the test rotation, or the one-hot
-level of a leg beat in its receiver) and the loads of its network input and
-first stage register, and registers them beside the decode selects. The
-group, leg kind and role are taken from the same cycle, because they do not
-change while beats run. Between beats the steering registers hold their own
-value and the selects are unused.
-Every first-stage select and load of a slice therefore leaves a register
-of its own group in both modes, and each beat keeps its cycle. Only the test
-vectors enter in the beat's own cycle, as the bank's read data does. The
-checkers ``sx_test_sweep_chk`` and ``sx_shift_network_chk`` assert that
+registers as the sequencer's rotation does. In the cycle before the beat
+each group picks its level selects (the decode rotation, the test rotation,
+or the one-hot level of a leg beat in its receiver) and the loads of its
+network input and first stage register, and registers them beside the decode
+selects. The group, leg kind and role are taken from the same cycle, because
+they do not change while beats run. Between beats the steering registers
+hold their own value and the selects are unused. Every first-stage select
+and load of a slice therefore leaves a register of its own group in both
+modes, and each beat keeps its cycle. Only the test vectors enter in the
+beat's own cycle, as the bank's read data does. The checkers
+``sx_test_sweep_chk`` and ``sx_shift_network_chk`` assert that
 ``next_valid`` equals the beat's valid a cycle later while a test runs, and
 that every other ``next_*`` field of a valid beat equals its beat field.
 
-Yosys merges flops that have the same inputs, which would fold the copies
-of each group back into one flop that drives every lane. The copies are
+Yosys merges flops that have the same inputs, which would fold the copies of
+each group back into one flop that drives every lane. The copies are
 declared ``(* keep *)`` in the RTL, and ``syn/synth.tcl`` marks the flops
 that drive such a signal keep before the first ``opt``. The leg mode
 (``leg_mode_q``) is still mapped to one flop for all groups, as the test
 mode was before this change, for a reason not yet found. It drives only the
-merge registers. With this, ``make synth UNIT=sx_shift_top`` gives 369,413 cells,
-22,736 flops, 42,150 µm² and a worst slack of 1,189.4 ps (register to
+merge registers. With this, ``make synth UNIT=sx_shift_top`` gives 369,413
+cells, 22,736 flops, 42,150 µm² and a worst slack of 1,189.4 ps (register to
 register 2,267.3 ps), with Yosys 3 minutes and OpenSTA 2 minutes. The worst
 path carries a test vector from ``test_data`` through the first stage into a
 slice's stage register, within the 1,200 ps input delay. A report from the
@@ -677,11 +677,11 @@ path from one of them ends at a group's select register with 1,413.5 ps of
 slack (``test_group`` into ``high_select_q``). Before the group test selects
 were registered, the same run gave 369,688 cells, 22,686 flops, 42,166 µm²
 and a worst slack of 787.5 ps, from ``test_leg_level`` into a slice's stage
-register. An earlier run without the keep gave 21,678 flops. The array
-alone (``make synth UNIT=sx_np_top``) gave 651,615 cells and a worst
-slack of -8,945.2 ps before its change, on the lane index (``a_index[1]``,
-1,625 load pins), and its run after the change was stopped by the one-hour
-limit on a loaded machine.
+register. An earlier run without the keep gave 21,678 flops. The array alone
+(``make synth UNIT=sx_np_top``) gave 651,615 cells and a worst slack of
+-8,945.2 ps before its change, on the lane index (``a_index[1]``, 1,625 load
+pins), and its run after the change was stopped by the one-hour limit on a
+loaded machine.
 
 The worst path of the full core,
 at -10,888.9 ps, runs from ``p1_valid`` in the sequencer's issue stage
