@@ -660,28 +660,28 @@ beat's own cycle, as the bank's read data does. The checkers
 ``next_valid`` equals the beat's valid a cycle later while a test runs, and
 that every other ``next_*`` field of a valid beat equals its beat field.
 
-Yosys merges flops that have the same inputs, which would fold the copies of
-each group back into one flop that drives every lane. The copies are
+Yosys merges flops that have the same inputs, which would fold the copies
+of each group back into one flop that drives every lane. The copies are
 declared ``(* keep *)`` in the RTL, and ``syn/synth.tcl`` marks the flops
 that drive such a signal keep before the first ``opt``. The leg mode
 (``leg_mode_q``) is still mapped to one flop for all groups, as the test
 mode was before this change, for a reason not yet found. It drives only the
 merge registers. With this, ``make synth UNIT=sx_shift_top`` gives 369,413
-cells, 22,736 flops, 42,150 µm² and a worst slack of 1,189.4 ps (register to
-register 2,267.3 ps), with Yosys 3 minutes and OpenSTA 2 minutes. The worst
-path carries a test vector from ``test_data`` through the first stage into a
-slice's stage register, within the 1,200 ps input delay. A report from the
-lane-test ports on the same netlist (OpenSTA, outside ``make synth``) finds
-no path from any other lane-test field to a slice register, and the worst
-path from one of them ends at a group's select register with 1,413.5 ps of
-slack (``test_group`` into ``high_select_q``). Before the group test selects
-were registered, the same run gave 369,688 cells, 22,686 flops, 42,166 µm²
-and a worst slack of 787.5 ps, from ``test_leg_level`` into a slice's stage
-register. An earlier run without the keep gave 21,678 flops. The array alone
-(``make synth UNIT=sx_np_top``) gave 651,615 cells and a worst slack of
--8,945.2 ps before its change, on the lane index (``a_index[1]``, 1,625 load
-pins), and its run after the change was stopped by the one-hour limit on a
-loaded machine.
+cells, 22,736 flops, 42,150 µm² and a worst slack of 1,189.4 ps (register
+to register 2,267.3 ps), with Yosys 3 minutes and OpenSTA 2 minutes. The
+worst path carries a test vector from ``test_data`` through the first stage
+into a slice's stage register, within the 1,200 ps input delay. A report
+from the lane-test ports on the same netlist (OpenSTA, outside ``make
+synth``) finds no path from any other lane-test field to a slice register,
+and the worst path from one of them ends at a group's select register with
+1,413.5 ps of slack (``test_group`` into ``high_select_q``). Before the
+group test selects were registered, the same run gave 369,688 cells, 22,686
+flops, 42,166 µm² and a worst slack of 787.5 ps, from ``test_leg_level``
+into a slice's stage register. An earlier run without the keep gave 21,678
+flops. The array alone (``make synth UNIT=sx_np_top``) gave 651,615 cells
+and a worst slack of -8,945.2 ps before its change, on the lane index
+(``a_index[1]``, 1,625 load pins), and its run after the change was stopped
+by the one-hour limit on a loaded machine.
 
 The worst path of the full core,
 at -10,888.9 ps, runs from ``p1_valid`` in the sequencer's issue stage
