@@ -49,6 +49,20 @@ module sx_online_test_flat
     output logic        [   GROUP_LANES-1:0][ POST_W-1:0] lane_test_data,
     output logic        [               1:0]              lane_test_np_op,
     output logic                                          lane_test_beat_store,
+    output logic        [               9:0]              lane_test_np_control,
+    output logic                                          lane_test_state_view,
+    output logic                                          lane_test_leg,
+    output logic                                          lane_test_leg_self,
+    output logic                                          lane_test_leg_far,
+    output logic        [       GROUP_W-1:0]              lane_test_beat_source,
+    output logic        [               3:0]              lane_test_beat_level,
+    output logic                                          lane_test_beat_low,
+    output logic                                          lane_test_next_valid,
+    output logic        [               1:0]              lane_test_next_stage,
+    output logic        [       SHIFT_W-1:0]              lane_test_next_rotate,
+    output logic        [       GROUP_W-1:0]              lane_test_next_beat_source,
+    output logic        [               3:0]              lane_test_next_beat_level,
+    output logic                                          lane_test_next_beat_low,
     input  logic                                          lane_test_resp_valid,
     input  logic        [   GROUP_LANES-1:0][ POST_W-1:0] lane_test_resp_data,
     input  logic        [   GROUP_LANES-1:0]              lane_test_resp_flags,
@@ -136,6 +150,20 @@ module sx_online_test_flat
   assign lane_test_data             = lane_test.data;
   assign lane_test_np_op            = lane_test.np_op;
   assign lane_test_beat_store       = lane_test.beat_store;
+  assign lane_test_np_control       = lane_test.np_control;
+  assign lane_test_state_view       = lane_test.state_view;
+  assign lane_test_leg              = lane_test.leg;
+  assign lane_test_leg_self         = lane_test.leg_self;
+  assign lane_test_leg_far          = lane_test.leg_far;
+  assign lane_test_beat_source      = lane_test.beat_source;
+  assign lane_test_beat_level       = lane_test.beat_level;
+  assign lane_test_beat_low         = lane_test.beat_low;
+  assign lane_test_next_valid       = lane_test.next_valid;
+  assign lane_test_next_stage       = lane_test.next_stage;
+  assign lane_test_next_rotate      = lane_test.next_rotate;
+  assign lane_test_next_beat_source = lane_test.next_beat_source;
+  assign lane_test_next_beat_level  = lane_test.next_beat_level;
+  assign lane_test_next_beat_low    = lane_test.next_beat_low;
   assign lane_test.resp_valid       = lane_test_resp_valid;
   assign lane_test.resp_data        = lane_test_resp_data;
   assign lane_test.resp_flags       = lane_test_resp_flags;
