@@ -55,13 +55,25 @@ gls:
 		--known dv/known_issues.txt
 
 # Verilator build of the top-level testbench on the netlist. The platform's
-# cell models are inlined with their flops made behavioural, and every module
-# of the netlist is kept out of Verilator's inlining, which otherwise merges
-# the single-instance units into one module too large to build. Verilator and
-# the C++ compile run one after the other under one GLS_BUILD_WRAP, because
-# Verilator keeps its memory while it waits for a build that it starts itself.
+# cell models are inlined with their flops made behavioural. Verilator copies
+# a module's logic for every instance before it writes C++, which puts the
+# whole netlist past the machine's memory, and its own --hierarchical mode
+# parses the whole netlist again for every block. So dv/gls/split_blocks.py
+# writes each block of GLS_BLOCKS to its own source, and each block is
+# verilated and compiled on its own with --lib-create into a library behind
+# a DPI wrapper of the same name. The top step holds the modules outside every
+# block and the testbench, and links the libraries. Every step runs under
+# GLS_BUILD_WRAP, and each reports its time and peak memory.
 GLS_VL_NETLIST := $(GLS_BUILD)/tb/netlist_inlined.v
 GLS_VL_CONFIG  := $(GLS_BUILD)/tb/no_inline.vlt
+GLS_VL_BLOCKS  := $(GLS_BUILD)/tb/blocks
+GLS_BLOCK_JOBS ?= 3
+GLS_BLOCKS ?= sx_shift_slice sx_np_group sx_np_array sx_store_bank sx_llr_store \
+	sx_raterec_accum sx_intake_chunks sx_harq_stage sx_harq_pass sx_harq_ctx \
+	sx_layer_seq sx_crc_output sx_job_front
+GLS_BLOCK_FLAGS := --x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style \
+	-Wno-MULTIDRIVEN --output-split 20000 --output-split-cfuncs 2000
+GLS_BLOCK_MAKE_FLAGS := -j 4 OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 
 gls-build: gls-tools
 	@mkdir -p $(GLS_BUILD)/tb
@@ -76,13 +88,20 @@ gls-build: gls-tools
 .PHONY: gls-build-run
 gls-build-run:
 	@rm -rf $(GLS_BUILD)/tb/obj $(GLS_BUILD)/tb/netlist.txt
-	@$(PYTHON) dv/gls/inline_cells.py --netlist $(GLS_NETLIST) --cells $(GLS_CELL_MODELS) \
-		--behavioural-flops --out $(GLS_VL_NETLIST)
+	@start=$$(date +%s); \
+	$(PYTHON) dv/gls/inline_cells.py --netlist $(GLS_NETLIST) --cells $(GLS_CELL_MODELS) \
+		--behavioural-flops --out $(GLS_VL_NETLIST) \
+	&& $(PYTHON) dv/gls/split_blocks.py --netlist $(GLS_VL_NETLIST) --top sx_ldpc_inline \
+		--blocks $(GLS_BLOCKS) --macros $(GLS_MACROS) --out $(GLS_VL_BLOCKS) \
+		--verilator $(VERILATOR) --flags "$(GLS_BLOCK_FLAGS)" --make-flags "$(GLS_BLOCK_MAKE_FLAGS)" \
+	&& $(GLS_BUILD_WRAP) $(MAKE) --no-print-directory -f $(GLS_VL_BLOCKS)/blocks.mk -j $(GLS_BLOCK_JOBS) \
+	&& echo "gls-build: blocks ready after $$(( $$(date +%s) - start )) s" \
+	|| { echo "gls-build: a block failed, logs in $(GLS_VL_BLOCKS)"; exit 1; }
 	@{ echo '`verilator_config'; \
-		sed -n 's/^module \([A-Za-z0-9_]*\).*/no_inline -module "\1"/p' $(GLS_NETLIST); } > $(GLS_VL_CONFIG)
+		sed -n 's/^module \([A-Za-z0-9_]*\).*/no_inline -module "\1"/p' $(GLS_VL_BLOCKS)/sx_ldpc_inline.v; } > $(GLS_VL_CONFIG)
 	@echo "gls-build: building sx_tb_top on $(GLS_NETLIST), log in $(GLS_BUILD)/tb/build.log"
 	@{ echo "/usr/bin/time -v -o $(GLS_BUILD)/tb/build.time $(VERILATOR) $(GLS_TB_FLAGS) \\"; \
-		echo "  -Mdir $(GLS_BUILD)/tb/obj -o sim $(GLS_VL_CONFIG) $(GLS_VL_NETLIST) $(GLS_TB_FILES) \\"; \
+		echo "  -Mdir $(GLS_BUILD)/tb/obj -o sim $(GLS_VL_CONFIG) -f $(GLS_VL_BLOCKS)/top.f $(GLS_TB_FILES) \\"; \
 		echo "  --top-module sx_tb_top > $(GLS_BUILD)/tb/build.log 2>&1 || exit 1"; \
 		echo "/usr/bin/time -v -o $(GLS_BUILD)/tb/compile.time $(MAKE) --no-print-directory \\"; \
 		echo "  -C $(GLS_BUILD)/tb/obj -f Vsx_tb_top.mk $(GLS_CXX_FLAGS) >> $(GLS_BUILD)/tb/build.log 2>&1"; \
@@ -90,7 +109,7 @@ gls-build-run:
 	@start=$$(date +%s); \
 	if $(GLS_BUILD_WRAP) sh $(GLS_BUILD)/tb/build.sh; then \
 		echo "$(abspath $(GLS_NETLIST))" > $(GLS_BUILD)/tb/netlist.txt; \
-		echo "gls-build: built in $$(( $$(date +%s) - start )) s, Verilator peak $$(awk '/Maximum resident/ {print int($$6 / 1024)}' $(GLS_BUILD)/tb/build.time) MB, C++ peak $$(awk '/Maximum resident/ {print int($$6 / 1024)}' $(GLS_BUILD)/tb/compile.time) MB"; \
+		echo "gls-build: top built in $$(( $$(date +%s) - start )) s, Verilator peak $$(awk '/Maximum resident/ {print int($$6 / 1024)}' $(GLS_BUILD)/tb/build.time) MB, C++ peak $$(awk '/Maximum resident/ {print int($$6 / 1024)}' $(GLS_BUILD)/tb/compile.time) MB"; \
 	else \
 		tail -20 $(GLS_BUILD)/tb/build.log; rm -f $(GLS_SIM); exit 1; \
 	fi
