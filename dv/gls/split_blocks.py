@@ -47,6 +47,50 @@ def read_modules(path):
     return modules, order, children
 
 
+def plain_ports(modules, children, block):
+    """Rename a block's escaped ports, which the DPI wrapper cannot declare.
+
+    Synthesis names the fields of an interface port like \\check.req_valid.
+    Each becomes a plain name, in the block and on the pins of its instances.
+    """
+    header = modules[block][: modules[block].index(";")]
+    ports = [port.strip() for port in header[header.index("(") + 1 : header.rindex(")")].split(",")]
+    renames = {}
+    for port in ports:
+        if not port.startswith("\\"):
+            continue
+        name = re.sub(r"\W", "_", port[1:])
+        while re.search(rf"(?<![\\\w]){name}(?!\w)", modules[block]) or name in renames.values():
+            name += "_port"
+        renames[port[1:]] = name
+    if not renames:
+        return 0
+    text = modules[block]
+    for old, new in renames.items():
+        text = re.sub(re.escape("\\" + old) + r"(?=\s)", new, text)
+    modules[block] = text
+
+    # Rename the pins of the block's instances
+    pin = re.compile(r"^(\s*\.)\\(\S+)(\s*\()")
+    for parent in modules:
+        if block not in children[parent]:
+            continue
+        lines = modules[parent].split("\n")
+        inside = False
+        for index, line in enumerate(lines):
+            match = INSTANCE.match(line)
+            if match:
+                inside = match.group(1) == block
+            elif inside and line.strip() == ");":
+                inside = False
+            elif inside:
+                found = pin.match(line)
+                if found and found.group(2) in renames:
+                    lines[index] = found.group(1) + renames[found.group(2)] + line[found.end(2) :]
+        modules[parent] = "\n".join(lines)
+    return len(renames)
+
+
 def write_changed(path, text):
     """Write a file only when its text changes, to keep make's times."""
     if not path.exists() or path.read_text() != text:
@@ -77,6 +121,10 @@ def main():
 
     blocks = set(args.blocks)
     args.out.mkdir(parents=True, exist_ok=True)
+    for name in sorted(blocks):
+        renamed = plain_ports(modules, children, name)
+        if renamed:
+            print(f"split_blocks: {name}: {renamed} escaped ports renamed")
 
     # Collect a step's own modules, its sub-blocks and its macros
     def collect(root):
