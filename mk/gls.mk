@@ -10,10 +10,11 @@ GLS_TIMEOUT   ?= 7200
 IVERILOG      ?= iverilog
 VVP           ?= vvp
 
-# GLS_BUILD_WRAP prefixes the Verilator build and GLS_RESET_WRAP the Icarus
-# compile and run, for example with a lock, nice or a memory limit on a shared
-# machine
+# GLS_BUILD_WRAP prefixes the Verilator build, GLS_RUN_WRAP the decode runs
+# and GLS_RESET_WRAP the Icarus compile and run, for example with a lock, nice
+# or a memory limit on a shared machine
 GLS_BUILD_WRAP ?=
+GLS_RUN_WRAP   ?=
 GLS_RESET_WRAP ?=
 GLS_INLINED    := $(GLS_BUILD)/reset/netlist_inlined.v
 
@@ -62,12 +63,14 @@ gls:
 # writes each block of GLS_BLOCKS to its own source, and each block is
 # verilated and compiled on its own with --lib-create into a library behind
 # a DPI wrapper of the same name. The top step holds the modules outside every
-# block and the testbench, and links the libraries. Every step runs under
-# GLS_BUILD_WRAP, and each reports its time and peak memory.
+# block and the testbench, and links the libraries. The block rules run under
+# GLS_BLOCK_WRAP and the top step under GLS_BUILD_WRAP, and each step reports
+# its time and peak memory.
 GLS_VL_NETLIST := $(GLS_BUILD)/tb/netlist_inlined.v
 GLS_VL_CONFIG  := $(GLS_BUILD)/tb/no_inline.vlt
 GLS_VL_BLOCKS  := $(GLS_BUILD)/tb/blocks
 GLS_BLOCK_JOBS ?= 3
+GLS_BLOCK_WRAP ?= $(GLS_BUILD_WRAP)
 GLS_BLOCKS ?= sx_shift_slice sx_np_group sx_np_array sx_store_bank sx_llr_store \
 	sx_raterec_accum sx_intake_chunks sx_harq_stage sx_harq_pass sx_harq_ctx \
 	sx_layer_seq sx_crc_output sx_job_front
@@ -94,7 +97,7 @@ gls-build-run:
 	&& $(PYTHON) dv/gls/split_blocks.py --netlist $(GLS_VL_NETLIST) --top sx_ldpc_inline \
 		--blocks $(GLS_BLOCKS) --macros $(GLS_MACROS) --out $(GLS_VL_BLOCKS) \
 		--verilator $(VERILATOR) --flags "$(GLS_BLOCK_FLAGS)" --make-flags "$(GLS_BLOCK_MAKE_FLAGS)" \
-	&& $(GLS_BUILD_WRAP) $(MAKE) --no-print-directory -f $(GLS_VL_BLOCKS)/blocks.mk -j $(GLS_BLOCK_JOBS) \
+	&& $(GLS_BLOCK_WRAP) $(MAKE) --no-print-directory -f $(GLS_VL_BLOCKS)/blocks.mk -j $(GLS_BLOCK_JOBS) \
 	&& echo "gls-build: blocks ready after $$(( $$(date +%s) - start )) s" \
 	|| { echo "gls-build: a block failed, logs in $(GLS_VL_BLOCKS)"; exit 1; }
 	@{ echo '`verilator_config'; \
@@ -120,7 +123,7 @@ gls-decode:
 	@$(MAKE) --no-print-directory gls-build \
 		|| echo "FAIL gls_build see $(GLS_BUILD)/tb/build.log" > $(RESULTS)/gls-decode.txt
 	@if [ -x $(GLS_SIM) ]; then \
-		$(PYTHON) dv/tb/run_cases.py --sim $(GLS_SIM) --tests dv/gls/gls_tests.txt \
+		$(GLS_RUN_WRAP) $(PYTHON) dv/tb/run_cases.py --sim $(GLS_SIM) --tests dv/gls/gls_tests.txt \
 			--cases $(GLS_BUILD)/decode/cases --generator "$(GLS_GENERATOR)" \
 			--logs $(GLS_BUILD)/decode/logs --results $(RESULTS)/gls-decode.txt \
 			--jobs $(GLS_JOBS) --timeout $(GLS_TIMEOUT); \
