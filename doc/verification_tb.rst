@@ -659,9 +659,17 @@ netlist other than the one in your build folder, name it:
    make gls GLS_NETLIST=path/to/netlist.v
 
 A file ``COMMIT`` beside the netlist, if present, names the commit it came
-from, and ``make gls`` prints it. ``GLS_BUILD_WRAP`` prefixes the Verilator
-build and ``GLS_RESET_WRAP`` the Icarus compile and runs, so that you can add
-a lock, ``nice`` or a memory limit on a shared machine.
+from, and ``make gls`` prints it. ``GLS_BLOCK_WRAP`` prefixes the Verilator
+builds of the blocks (described below), ``GLS_BUILD_WRAP`` the build of the
+top step, ``GLS_RUN_WRAP`` the decode runs and ``GLS_RESET_WRAP`` the Icarus
+compile and runs, so that you can add a lock, ``nice`` or a memory limit on a
+shared machine, for example:
+
+.. code-block:: sh
+
+   flock /tmp/sx_topbuild.lock make gls-decode \
+       GLS_BLOCK_WRAP="prlimit --as=12000000000" \
+       GLS_BUILD_WRAP="prlimit --as=12000000000"
 
 Cell and macro models
 ~~~~~~~~~~~~~~~~~~~~~
@@ -679,13 +687,27 @@ flop becomes a clocked assignment, which is exact in two-state simulation. On
 the flattened ``sx_crc_output`` netlist, 3,000 cycles of random inputs gave
 the same outputs with the cells inlined and as modules, X included in Icarus.
 
-The Verilator build also keeps every module of the netlist out of Verilator's
-inlining (a generated ``no_inline`` configuration), because Verilator
-otherwise merges the single-instance units into one module. A build of
-``sx_harq_combiner`` alone (185,000 cells) had not left Verilator after 9
-minutes at 5.4 GB without it, and finished in 5 minutes 19 seconds at 7.1 GB
-with it, most of which is the parse of the whole netlist file. The build is
-kept while the netlist and the sources are unchanged.
+Verilator copies a module's logic for every instance before it writes any
+C++, so the whole netlist in one build needs more than the machine's 24 GB.
+Its own hierarchical mode does not help, because it parses every source file
+again for each block, and the parse of the whole inlined netlist alone stopped
+at 7.8 GB under an 8 GB limit. The Verilator build is therefore split by
+``dv/gls/split_blocks.py``. Each module named in ``GLS_BLOCKS`` is written to
+its own source with only the modules below it, and is verilated and compiled
+on its own with ``--lib-create`` into a library. Its sub-blocks enter its
+build as the DPI wrappers that Verilator writes for them, with the same name
+and ports as the module. This is how Verilator's hierarchical mode builds a
+block, without the repeated parse. The top step holds the modules outside
+every block and the testbench, and links the libraries. Its modules are kept
+out of Verilator's inlining (a generated ``no_inline`` configuration), because
+Verilator otherwise merges the single-instance units into one module.
+
+The blocks are chosen so that every step stays small. The repeated modules
+(``sx_shift_slice`` with 400 instances, ``sx_np_group`` with 25 and
+``sx_store_bank`` with 2) each become one library, and so does every unit of
+more than about 30,000 cells with its instances expanded. The block rules run
+``GLS_BLOCK_JOBS`` (3) at a time, and a library is kept while its source is
+unchanged. Every step prints its wall time and peak memory.
 
 The runs are zero-delay. No delays are annotated, so they check function and
 reset behaviour, not timing.
@@ -749,8 +771,22 @@ It defines ``SX_TB_DUT``, which leaves out the lane fault injector and the
 core invariant checker, because both reach into the RTL hierarchy. It also
 leaves out every ``rtl/*/*_chk.f`` and the iteration monitor, which bind to
 RTL modules. The port checker (``sx_port_chk``) stays, so every handshake
-rule is still checked at the ports. As a result the gate-level runs check
-no internal invariant, force no lane fault and measure no iteration time.
+rule is still checked at the ports.
+
+The decode runs therefore check the following, and nothing more:
+
+- The netlist, driven by the testbench's own models (not a replayed
+  recording), completes every job of both cases, and every result beat,
+  tag and status matches the reference model, as in ``make test-top``.
+- Every handshake rule of ``sx_port_chk`` holds at the top's ports.
+
+They do not check timing (the runs are zero-delay), internal invariants,
+lane faults or iteration time. Verilator is two-state and starts every flop
+and RAM word at a random value (``--x-initial unique``), so X propagation is
+checked only by ``make gls-reset``. Signals between blocks pass through the
+DPI wrappers of ``--lib-create``, which evaluate a block's combinational
+paths when its inputs change and its flops on each clock edge, as in
+Verilator's hierarchical mode.
 
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
@@ -778,13 +814,108 @@ and so did every ``x_payload/`` line.
      - 2 minutes 1 second and 2 minutes 7 seconds
      - 3.1 GB each
 
-The decode runs have not been made. The Verilator build of netlist 90d716f,
-with the cells inlined and no module inlining, was still in Verilator's front
-end after 11 minutes at 17.5 GB, before any C++ was written. A layout took
-5.4 GB of the same 24 GB machine, and the build was stopped with 0.7 GB left.
-``make gls-decode`` therefore fails at its build (``gls_build``), and the
-miss is listed in ``dv/known_issues.txt``. It needs a machine with about
-24 GB free for Verilator alone, or a smaller front end.
+The Verilator build of ``make gls-decode`` has been made on the netlist of
+920d701 (RTL of main with lint waivers only). The blocks below ran three at a
+time, each under a 12 GB limit. The times are wall times on the shared
+machine, with routing jobs running beside them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block (``make gls-decode``, netlist 920d701)
+     - Gates and flops, instances expanded
+     - Verilator time and peak
+     - C++ time and peak
+   * - ``sx_raterec_accum``
+     - 331,526
+     - 2 minutes 22 seconds, 1.9 GB
+     - 2 minutes 58 seconds, 0.3 GB
+   * - ``sx_intake_chunks``
+     - 208,703
+     - 6 minutes 0 seconds, 1.2 GB
+     - 9 minutes 34 seconds, 1.7 GB
+   * - ``sx_harq_stage``
+     - 161,859
+     - 2 minutes 31 seconds, 0.9 GB
+     - 1 minute 47 seconds, 0.3 GB
+   * - ``sx_job_front``
+     - 138,640
+     - 2 minutes 0 seconds, 0.8 GB
+     - 2 minutes 21 seconds, 0.4 GB
+   * - ``sx_crc_output``
+     - 136,305
+     - 1 minute 45 seconds, 0.8 GB
+     - 1 minute 33 seconds, 0.3 GB
+   * - ``sx_layer_seq``
+     - 129,393
+     - 2 minutes 16 seconds, 0.8 GB
+     - 1 minute 31 seconds, 0.4 GB
+   * - ``sx_llr_store`` (without its two ``sx_store_bank``)
+     - 113,252
+     - 2 minutes 50 seconds, 0.8 GB
+     - 2 minutes 12 seconds, 0.9 GB
+   * - ``sx_np_array`` (without its 25 ``sx_np_group``)
+     - 97,637
+     - 3 minutes 37 seconds, 0.8 GB
+     - 1 minute 21 seconds, 0.3 GB
+   * - ``sx_harq_pass``
+     - 97,882
+     - 2 minutes 16 seconds, 0.6 GB
+     - 1 minute 1 second, 0.3 GB
+   * - ``sx_harq_ctx``
+     - 68,577
+     - 1 minute 10 seconds, 0.4 GB
+     - 1 minute 7 seconds, 0.3 GB
+   * - ``sx_np_group``
+     - 57,367
+     - 49 seconds, 0.2 GB
+     - 57 seconds, 0.3 GB
+   * - ``sx_store_bank``
+     - 27,690
+     - 50 seconds, 0.2 GB
+     - 1 minute 26 seconds, 0.5 GB
+   * - ``sx_shift_slice``
+     - 1,795
+     - 1 second, 30 MB
+     - 7 seconds, 0.3 GB
+   * - Top step (``sx_tb_top``)
+     - 179,123
+     - 1 minute 55 seconds, 1.9 GB
+     - 1 minute 15 seconds, 0.7 GB
+
+The top step followed in 3 minutes 9 seconds. Both decode runs then
+completed every job and failed the comparison with the model. The netlist
+ran at about 150 cycles a second (two runs side by side on the shared
+machine).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case (``make gls-decode``, netlist 920d701)
+     - Cycles
+     - Wall time
+     - First wrong output
+   * - ``gls/decode/bg1_zc36``
+     - 14,455
+     - 1 minute 42 seconds
+     - Job 0 (noiseless) beat 4, the status beat, carries 7 iterations where
+       the model gives 2. Its four data beats match. Job 1 beat 1 differs in
+       the decoded bits.
+   * - ``gls/decode/bg2_zc36``
+     - 12,139
+     - 1 minute 15 seconds
+     - Job 0 (noiseless) beat 1 differs in the decoded bits, and so does job
+       1 beat 1.
+
+The cause has not been found, and the failures are listed in
+``dv/known_issues.txt``. Three explanations remain open: a netlist that
+differs from the RTL, the macro version of the RAM wrappers, which no RTL
+test of ``make test-top`` simulates (see the note on ``sx_ram_1rw`` above),
+and the DPI wrappers between the blocks, whose scheduling of paths that
+cross a block boundary has not been checked against the netlist run as one
+model. The top step reports circular combinational logic (``UNOPTFLAT``)
+through several wrappers, for example between ``sx_layer_seq`` and the
+``bank`` signals of ``sx_ldpc_core``.
 
 Lookaside testbench
 -------------------
