@@ -663,13 +663,7 @@ from, and ``make gls`` prints it. ``GLS_BLOCK_WRAP`` prefixes the Verilator
 builds of the blocks (described below), ``GLS_BUILD_WRAP`` the build of the
 top step, ``GLS_RUN_WRAP`` the decode runs and ``GLS_RESET_WRAP`` the Icarus
 compile and runs, so that you can add a lock, ``nice`` or a memory limit on a
-shared machine, for example:
-
-.. code-block:: sh
-
-   flock /tmp/sx_topbuild.lock make gls-decode \
-       GLS_BLOCK_WRAP="prlimit --as=12000000000" \
-       GLS_BUILD_WRAP="prlimit --as=12000000000"
+shared machine.
 
 Cell and macro models
 ~~~~~~~~~~~~~~~~~~~~~

@@ -65,9 +65,10 @@ def plain_ports(modules, children, block):
         renames[port[1:]] = name
     if not renames:
         return 0
+    # Leave the pins of sub-instances, which name the sub-module's own ports
     text = modules[block]
     for old, new in renames.items():
-        text = re.sub(re.escape("\\" + old) + r"(?=\s)", new, text)
+        text = re.sub(r"(?<!\.)" + re.escape("\\" + old) + r"(?=\s)", new, text)
     modules[block] = text
 
     # Rename the pins of the block's instances
