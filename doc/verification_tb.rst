@@ -698,8 +698,9 @@ Verilator otherwise merges the single-instance units into one module.
 
 The blocks are chosen so that every step stays small. The repeated modules
 (``sx_shift_slice`` with 400 instances, ``sx_np_group`` with 25 and
-``sx_store_bank`` with 2) each become one library, and so does every unit of
-more than about 30,000 cells with its instances expanded. The block rules run
+``sx_store_bank`` with 2) each become one library, and so do the largest
+units, so that no step verilates more than about 330,000 gates and flops
+with its instances expanded. The block rules run
 ``GLS_BLOCK_JOBS`` (3) at a time, and a library is kept while its source is
 unchanged. Every step prints its wall time and peak memory.
 
