@@ -149,7 +149,7 @@ def main():
         walk(root)
         return own, subs, used
 
-    # Count the cells a step verilates, with every instance expanded
+    # Count the gates and flops a step verilates, with every instance expanded
     cell_counts = {}
     for name in order:
         cell_counts[name] = modules[name].count("always @(posedge") + len(
@@ -184,7 +184,18 @@ def main():
     for name in sorted(blocks):
         visit(name)
     top_own, top_subs, _ = collect(args.top)
-    unreached = blocks - set(steps)
+
+    # Check that every block lies under the top
+    reached = set()
+
+    def reach(name):
+        for sub in collect(name)[1]:
+            if sub not in reached:
+                reached.add(sub)
+                reach(sub)
+
+    reach(args.top)
+    unreached = blocks - reached
     if unreached:
         raise SystemExit(f"split_blocks: blocks not under {args.top}: {sorted(unreached)}")
 
