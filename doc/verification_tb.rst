@@ -910,7 +910,10 @@ and the DPI wrappers between the blocks, whose scheduling of paths that
 cross a block boundary has not been checked against the netlist run as one
 model. The top step reports circular combinational logic (``UNOPTFLAT``)
 through several wrappers, for example between ``sx_layer_seq`` and the
-``bank`` signals of ``sx_ldpc_core``.
+``bank`` signals of ``sx_ldpc_core``. The testbench of ``make test-np``, built by hand with
+``SX_ASAP7_MACROS`` on the macro models, passes its 35 cases, so the macro
+version of the array's RAMs alone gives no wrong result at that unit's
+ports. The RTL top has not been run on the macro models.
 
 Lookaside testbench
 -------------------
