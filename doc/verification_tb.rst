@@ -684,8 +684,8 @@ the same outputs with the cells inlined and as modules, X included in Icarus.
 Verilator copies a module's logic for every instance before it writes any
 C++, so the whole netlist in one build needs more than the machine's 24 GB.
 Its own hierarchical mode does not help, because it parses every source file
-again for each block, and the parse of the whole inlined netlist alone stopped
-at 7.8 GB under an 8 GB limit. The Verilator build is therefore split by
+again for each block, and a lint run of the whole inlined netlist stopped
+after 65 seconds at 7.8 GB under an 8 GB limit. The Verilator build is therefore split by
 ``dv/gls/split_blocks.py``. Each module named in ``GLS_BLOCKS`` is written to
 its own source with only the modules below it, and is verilated and compiled
 on its own with ``--lib-create`` into a library. Its sub-blocks enter its
