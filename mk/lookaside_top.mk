@@ -5,9 +5,12 @@ TEST_TARGETS += test-lookaside-top
 LA_TB_BUILD := $(BUILD)/la_tb
 LA_TB_SIM   := $(LA_TB_BUILD)/obj/sim
 LA_TB_JOBS  ?= $(TB_JOBS)
+# The fault injector of the inline bench is shared, with its paths set by SX_TB_LOOKASIDE
+LA_TB_FAULT_FILES := +define+SX_TB_LOOKASIDE dv/tb/sx_fault_sweep_mon.sv dv/tb/sx_fault_record.sv \
+	dv/tb/sx_fault_hold.sv dv/tb/sx_fault_inject.sv
 LA_TB_FILES := -f rtl/sx_ldpc_lookaside.f $(TB_CHK_F) dv/tb/sx_tb_pkg.sv dv/tb/sx_tb_case_pkg.sv dv/tb/sx_apb_bfm.sv \
 	dv/tb/sx_axi_mem_bfm.sv dv/tb/sx_port_chk.sv dv/tb/sx_la_host_chk.sv dv/tb/sx_la_chk_bind.sv \
-	dv/tb/sx_la_host_model.sv dv/tb/sx_la_tb_top.sv $(TB_COVERAGE_FILES) \
+	dv/tb/sx_la_host_model.sv $(LA_TB_FAULT_FILES) dv/tb/sx_la_tb_top.sv $(TB_COVERAGE_FILES) \
 	$(LA_COVERAGE_FILES)
 LA_TB_GENERATOR := $(PYTHON) dv/tb/gen_la_cases.py --out {out} --suite {suite}
 

@@ -15,6 +15,7 @@ import gen_cases  # noqa: E402
 import gen_fault_cases  # noqa: E402
 from gen_cases import Case, tbs_for  # noqa: E402
 from sxmodel import Config  # noqa: E402
+from sxmodel.job import Job  # noqa: E402
 
 SEED = 7130
 BURST_BEATS = 16
@@ -43,6 +44,7 @@ class LookasideCase:
         self.push_limit = 0
         self.expect_waits = 0
         self.expect_reuses = 0
+        self.expect_reject_waits = 0
 
     @property
     def name(self):
@@ -99,7 +101,7 @@ class LookasideCase:
             lines.append(f"host_fault desc {self.desc_fault} 0")
         if self.completion_fault is not None:
             lines.append(f"host_fault completion {self.completion_fault} 0")
-        for key in ("push_limit", "expect_waits", "expect_reuses"):
+        for key in ("push_limit", "expect_waits", "expect_reuses", "expect_reject_waits"):
             if getattr(self, key):
                 lines.append(f"{key} {getattr(self, key)}")
         (directory / "lookaside.txt").write_text("\n".join(lines) + "\n")
@@ -228,6 +230,43 @@ def suite_lane_fault():
     return [LookasideCase(gen_fault_cases.case_zc384(), ring_log2=3, cpl_log2=3)]
 
 
+def suite_fault_zc192():
+    """The inline half-width case at Zc 192 and below, for faults from the plusargs."""
+    return [LookasideCase(gen_fault_cases.case_zc192(), ring_log2=3, cpl_log2=3)]
+
+
+def suite_fault_array_failed():
+    """The inline case whose every job ends array failed."""
+    return [LookasideCase(gen_fault_cases.case_array_failed(), ring_log2=3, cpl_log2=3)]
+
+
+def suite_reject_wait():
+    """Rejected jobs whose results leave the core while their packets are read.
+
+    A decoded job comes first. Its result leaves the core only after its
+    decode, and the rejected job behind it has a packet of 3,000 beats, so the
+    rejected result is sent while that packet is still read. The second
+    rejected job has a short packet behind the long one, and the decoded job
+    after both reads its packet last. The long packet has a read error on its
+    last beat, which must not mark the rejected result.
+    """
+    case = LookasideCase(Case("reject_wait", SEED + 31), ring_log2=3, cpl_log2=3)
+    a = tbs_for(2, 36, 1, "many")
+    case.case.add("a", a, rate=0.5, qm=2, slot=1, channel="mild", max_iter=4,
+                  note="decoded ahead of the rejected jobs")
+    long_reject = case.case.add_raw(Job(tbs=a, bg=2, g=192000, qm=3, nl=1, slot=2, max_iter=4),
+                                    "QM, a packet of 3,000 beats")
+    short_reject = case.case.add_raw(Job(tbs=a, bg=2, g=602, qm=4, nl=1, slot=3, max_iter=4),
+                                     "G_MULTIPLE, a packet of 10 beats")
+    case.case.add("b", a, rate=0.5, qm=2, slot=4, channel="mild", max_iter=4,
+                  note="decoded behind the rejected jobs")
+    case.case.expect(long_reject, "reject with QM", lambda r: r.reject == 1)
+    case.case.expect(short_reject, "reject with G_MULTIPLE", lambda r: r.reject == 3)
+    case.llr_faults = [(long_reject, packet_beats(case.case.entries[long_reject].job) - 1)]
+    case.expect_reject_waits = 2
+    return [case]
+
+
 def suite_lane_fault_retx():
     """Retransmissions on one HARQ process, one job per epoch, for a fault after a commit."""
     return [LookasideCase(gen_fault_cases.case_harq_chain(), ring_log2=2, cpl_log2=3)]
@@ -269,6 +308,9 @@ SUITES = {
     "lane_fault": suite_lane_fault,
     "lane_fault_retx": suite_lane_fault_retx,
     "lane_fault_cancel": suite_lane_fault_cancel,
+    "fault_zc192": suite_fault_zc192,
+    "fault_array_failed": suite_fault_array_failed,
+    "reject_wait": suite_reject_wait,
 }
 
 

@@ -2,6 +2,19 @@
 
 `ifndef SX_TB_DUT
 
+// Bench paths: the inline bench, or the lookaside bench with SX_TB_LOOKASIDE
+`ifdef SX_TB_LOOKASIDE
+`define SX_FAULT_TB sx_la_tb_top
+`define SX_FAULT_MODEL sx_la_tb_top.u_host
+`define SX_FAULT_PUSHES sx_la_tb_top.u_host.head_count
+`define SX_FAULT_RESULTS sx_la_tb_top.u_host.next_inst
+`else
+`define SX_FAULT_TB sx_tb_top
+`define SX_FAULT_MODEL sx_tb_top.u_mac
+`define SX_FAULT_PUSHES sx_tb_top.u_mac.pushes
+`define SX_FAULT_RESULTS sx_tb_top.u_mac.results
+`endif
+
 module sx_fault_hold (
     input logic clk
 );
@@ -70,7 +83,9 @@ module sx_fault_hold (
     case (name)
       "b": return CHANNEL_B;
       "w": return CHANNEL_W;
-      "res": return CHANNEL_RES;
+`ifndef SX_TB_LOOKASIDE
+"res": return CHANNEL_RES;
+`endif
       default: return CHANNEL_NONE;
     endcase
   endfunction
@@ -133,9 +148,10 @@ module sx_fault_hold (
 
   // Count the port events that triggers use
   always @(posedge clk) begin
-    if (sx_tb_top.rst_n) begin
-      if (sx_tb_top.sb_if.awvalid && sx_tb_top.sb_if.awready) aw_count++;
-      if (sx_tb_top.sb_if.rvalid && sx_tb_top.sb_if.rready && sx_tb_top.sb_if.rlast) rlast_count++;
+    if (`SX_FAULT_TB.rst_n) begin
+      if (`SX_FAULT_TB.sb_if.awvalid && `SX_FAULT_TB.sb_if.awready) aw_count++;
+      if (`SX_FAULT_TB.sb_if.rvalid && `SX_FAULT_TB.sb_if.rready && `SX_FAULT_TB.sb_if.rlast)
+        rlast_count++;
     end
   end
 
@@ -143,13 +159,13 @@ module sx_fault_hold (
     case (hold_after[h])
       AFTER_START: return 1;
       AFTER_CYCLE: return cycle >= longint'(hold_count[h]);
-      AFTER_COMMIT: return sx_tb_top.u_mac.commits >= hold_count[h];
-      AFTER_ABORT: return sx_tb_top.u_mac.aborts >= hold_count[h];
-      AFTER_PUSH: return sx_tb_top.u_mac.pushes >= hold_count[h];
-      AFTER_RESULT: return sx_tb_top.u_mac.results >= hold_count[h];
+      AFTER_COMMIT: return `SX_FAULT_MODEL.commits >= hold_count[h];
+      AFTER_ABORT: return `SX_FAULT_MODEL.aborts >= hold_count[h];
+      AFTER_PUSH: return `SX_FAULT_PUSHES >= hold_count[h];
+      AFTER_RESULT: return `SX_FAULT_RESULTS >= hold_count[h];
       AFTER_AW: return aw_count >= hold_count[h];
       AFTER_RLAST: return rlast_count >= hold_count[h];
-      AFTER_PASSED: return sx_tb_top.u_fault_inject.u_sweep_mon.passes >= hold_count[h];
+      AFTER_PASSED: return `SX_FAULT_TB.u_fault_inject.u_sweep_mon.passes >= hold_count[h];
       default: return 0;
     endcase
   endfunction
@@ -158,9 +174,11 @@ module sx_fault_hold (
   // start without taking back a valid that was already seen
   function automatic bit channel_quiet(channel_e channel);
     case (channel)
-      CHANNEL_B: return !sx_tb_top.sb_if.bvalid;
-      CHANNEL_W: return !sx_tb_top.sb_if.wvalid;
-      CHANNEL_RES: return !sx_tb_top.res_if.tvalid;
+      CHANNEL_B: return !`SX_FAULT_TB.sb_if.bvalid;
+      CHANNEL_W: return !`SX_FAULT_TB.sb_if.wvalid;
+`ifndef SX_TB_LOOKASIDE
+      CHANNEL_RES: return !`SX_FAULT_TB.res_if.tvalid;
+`endif
       default: return 0;
     endcase
   endfunction
@@ -168,7 +186,7 @@ module sx_fault_hold (
   // Start and end holds between clock edges, so that no edge sees half a hold
   always @(negedge clk) begin
     for (int h = 0; h < HOLDS; h++) begin
-      if (hold_channel[h] == CHANNEL_NONE || !sx_tb_top.rst_n) continue;
+      if (hold_channel[h] == CHANNEL_NONE || !`SX_FAULT_TB.rst_n) continue;
       case (hold_phase[h])
         WAITING:
         if (reached(h)) begin
@@ -179,45 +197,49 @@ module sx_fault_hold (
         if (cycle >= hold_due[h] && channel_quiet(hold_channel[h])) begin
           case (hold_channel[h])
             CHANNEL_B: begin
-              force sx_tb_top.sb_if.bvalid = 1'b0;
-              force sx_tb_top.sb_if.bready = 1'b0;
+              force `SX_FAULT_TB.sb_if.bvalid = 1'b0;
+              force `SX_FAULT_TB.sb_if.bready = 1'b0;
             end
             CHANNEL_W: begin
-              force sx_tb_top.sb_if.wvalid = 1'b0;
-              force sx_tb_top.sb_if.wready = 1'b0;
+              force `SX_FAULT_TB.sb_if.wvalid = 1'b0;
+              force `SX_FAULT_TB.sb_if.wready = 1'b0;
             end
+`ifndef SX_TB_LOOKASIDE
             CHANNEL_RES: begin
-              force sx_tb_top.res_if.tvalid = 1'b0;
-              force sx_tb_top.res_if.tready = 1'b0;
+              force `SX_FAULT_TB.res_if.tvalid = 1'b0;
+              force `SX_FAULT_TB.res_if.tready = 1'b0;
             end
+`endif
             default: ;
           endcase
           hold_phase[h] = HOLDING;
           hold_begin[h] = cycle;
-          if (h == 0) commits_at_hold = sx_tb_top.u_mac.commits;
+          if (h == 0) commits_at_hold = `SX_FAULT_MODEL.commits;
           $display("[%0d] fault_hold: hold%0d %s begins", cycle, h + 1, hold_text[h]);
         end
         HOLDING: begin
           bit done;
           if (hold_length[h] > 0) done = cycle >= hold_begin[h] + longint'(hold_length[h]);
-          else done = sx_tb_top.u_fault_inject.u_sweep_mon.failures > 0;
+          else done = `SX_FAULT_TB.u_fault_inject.u_sweep_mon.failures > 0;
           if (done) begin
             case (hold_channel[h])
               // The memory model sets bvalid once per response, so a
               // response shown during the hold is put back on the net
               CHANNEL_B: begin
-                release sx_tb_top.sb_if.bvalid;
-                release sx_tb_top.sb_if.bready;
-                sx_tb_top.sb_if.bvalid = sx_tb_top.u_mem.b_shown;
+                release `SX_FAULT_TB.sb_if.bvalid;
+                release `SX_FAULT_TB.sb_if.bready;
+                `SX_FAULT_TB.sb_if.bvalid = `SX_FAULT_TB.u_mem.b_shown;
               end
               CHANNEL_W: begin
-                release sx_tb_top.sb_if.wvalid;
-                release sx_tb_top.sb_if.wready;
+                release `SX_FAULT_TB.sb_if.wvalid;
+                release `SX_FAULT_TB.sb_if.wready;
               end
+`ifndef SX_TB_LOOKASIDE
               CHANNEL_RES: begin
-                release sx_tb_top.res_if.tvalid;
-                release sx_tb_top.res_if.tready;
+                release `SX_FAULT_TB.res_if.tvalid;
+                release `SX_FAULT_TB.res_if.tready;
               end
+`endif
               default: ;
             endcase
             hold_phase[h] = RELEASED;
@@ -234,7 +256,11 @@ module sx_fault_hold (
     if (sweep_now_delay >= 0 && !sweep_now_sent && hold_phase[0] == HOLDING
         && cycle >= hold_begin[0] + longint'(sweep_now_delay)) begin
       sweep_now_sent = 1;
-      sx_tb_top.u_mac.sweep_request = 1;
+`ifdef SX_TB_LOOKASIDE
+      note_error("hold_sweep_now needs the inline bench");
+`else
+      `SX_FAULT_MODEL.sweep_request = 1;
+`endif
       $display("[%0d] fault_hold: requesting a sweep during hold1", cycle);
     end
   end
@@ -242,41 +268,41 @@ module sx_fault_hold (
   // Soft-buffer order: one write ID, and no read of a burst whose write
   // still awaits its response
   always @(posedge clk) begin
-    if (!sx_tb_top.rst_n) begin
+    if (!`SX_FAULT_TB.rst_n) begin
       write_pending.delete();
     end else begin
-      if (sx_tb_top.sb_if.arvalid && sx_tb_top.sb_if.arready) begin
+      if (`SX_FAULT_TB.sb_if.arvalid && `SX_FAULT_TB.sb_if.arready) begin
         foreach (write_pending[i]) begin
-          if (write_pending[i] == sx_tb_top.sb_if.araddr) begin
+          if (write_pending[i] == `SX_FAULT_TB.sb_if.araddr) begin
             note_error($sformatf(
                        "read of burst 0x%h issued while its write awaits the B response",
-                       sx_tb_top.sb_if.araddr
+                       `SX_FAULT_TB.sb_if.araddr
                        ));
             break;
           end
         end
       end
-      if (sx_tb_top.sb_if.bvalid && sx_tb_top.sb_if.bready) begin
+      if (`SX_FAULT_TB.sb_if.bvalid && `SX_FAULT_TB.sb_if.bready) begin
         if (write_pending.size() == 0) note_error("B response with no write outstanding");
         else void'(write_pending.pop_front());
       end
-      if (sx_tb_top.sb_if.awvalid && sx_tb_top.sb_if.awready) begin
-        if (sx_tb_top.sb_if.awid != '0)
-          note_error($sformatf("soft-buffer write with AWID %0d", sx_tb_top.sb_if.awid));
-        write_pending.push_back(sx_tb_top.sb_if.awaddr);
+      if (`SX_FAULT_TB.sb_if.awvalid && `SX_FAULT_TB.sb_if.awready) begin
+        if (`SX_FAULT_TB.sb_if.awid != '0)
+          note_error($sformatf("soft-buffer write with AWID %0d", `SX_FAULT_TB.sb_if.awid));
+        write_pending.push_back(`SX_FAULT_TB.sb_if.awaddr);
       end
     end
   end
 
   // A commit after the first hold must follow a sweep that started after it
   always @(posedge clk) begin
-    if (hold_phase[0] == HOLDING && sx_tb_top.u_fault_inject.u_sweep_mon.sweeping)
+    if (hold_phase[0] == HOLDING && `SX_FAULT_TB.u_fault_inject.u_sweep_mon.sweeping)
       sweep_in_hold = 1;
     if (qualify_check && !qualify_done && hold_phase[0] != WAITING && hold_phase[0] != ARMED
-        && sx_tb_top.u_mac.commits > commits_at_hold) begin
+        && `SX_FAULT_MODEL.commits > commits_at_hold) begin
       qualify_done = 1;
       if (hold_phase[0] == HOLDING
-          || sx_tb_top.u_fault_inject.u_sweep_mon.last_start <= hold_end[0])
+          || `SX_FAULT_TB.u_fault_inject.u_sweep_mon.last_start <= hold_end[0])
         note_error($sformatf(
                    "commit at cycle %0d follows no sweep started after hold1 ended at %0d",
                    cycle,
@@ -286,14 +312,14 @@ module sx_fault_hold (
         $display(
             "[%0d] fault_hold: first commit after hold1 follows the sweep started at %0d",
             cycle,
-            sx_tb_top.u_fault_inject.u_sweep_mon.last_start
+            `SX_FAULT_TB.u_fault_inject.u_sweep_mon.last_start
         );
     end
   end
 
   // Closing checks once every job is released
   always @(posedge clk) begin
-    if (!checked && sx_tb_top.u_mac.finished) begin
+    if (!checked && `SX_FAULT_MODEL.finished) begin
       checked = 1;
       for (int h = 0; h < HOLDS; h++) begin
         if (hold_channel[h] != CHANNEL_NONE && hold_phase[h] != RELEASED)
@@ -320,5 +346,10 @@ module sx_fault_hold (
   end
 
 endmodule
+
+`undef SX_FAULT_MODEL
+`undef SX_FAULT_PUSHES
+`undef SX_FAULT_RESULTS
+`undef SX_FAULT_TB
 
 `endif

@@ -2,7 +2,21 @@
 
 `ifndef SX_TB_DUT
 
-`define SX_FAULT_CORE sx_tb_top.u_dut.u_core
+// Bench paths: the inline bench, or the lookaside bench with SX_TB_LOOKASIDE
+`ifdef SX_TB_LOOKASIDE
+`define SX_FAULT_TB sx_la_tb_top
+`define SX_FAULT_MODEL sx_la_tb_top.u_host
+`define SX_FAULT_PUSHES sx_la_tb_top.u_host.head_count
+`define SX_FAULT_LLR_BEATS sx_la_tb_top.u_host.llr_beats_read
+`define SX_FAULT_RESULTS sx_la_tb_top.u_host.next_inst
+`else
+`define SX_FAULT_TB sx_tb_top
+`define SX_FAULT_MODEL sx_tb_top.u_mac
+`define SX_FAULT_PUSHES sx_tb_top.u_mac.pushes
+`define SX_FAULT_LLR_BEATS sx_tb_top.u_mac.u_llr.beats_sent
+`define SX_FAULT_RESULTS sx_tb_top.u_mac.results
+`endif
+`define SX_FAULT_CORE `SX_FAULT_TB.u_dut.u_core
 
 module sx_fault_inject;
   import sx_pkg::*;
@@ -32,11 +46,13 @@ module sx_fault_inject;
     WHEN_ABORT,
     WHEN_PUSH,
     WHEN_TESTED,
-    WHEN_PASSED
+    WHEN_PASSED,
+    WHEN_LLR,
+    WHEN_RESULT
   } when_e;
 
   logic clk;
-  assign clk = sx_tb_top.clk;
+  assign clk = `SX_FAULT_TB.clk;
 
   // Fault list from the plusargs
   string fault_text[FAULTS];
@@ -111,6 +127,8 @@ module sx_fault_inject;
       "push":   return WHEN_PUSH;
       "tested": return WHEN_TESTED;
       "passed": return WHEN_PASSED;
+      "llr":    return WHEN_LLR;
+      "result": return WHEN_RESULT;
       default:  return -1;
     endcase
   endfunction
@@ -192,11 +210,13 @@ module sx_fault_inject;
       case (fault_when[f])
         WHEN_START: reached = 1;
         WHEN_CYCLE: reached = cycle >= longint'(fault_count[f]);
-        WHEN_COMMIT: reached = sx_tb_top.u_mac.commits >= fault_count[f];
-        WHEN_ABORT: reached = sx_tb_top.u_mac.aborts >= fault_count[f];
-        WHEN_PUSH: reached = sx_tb_top.u_mac.pushes >= fault_count[f];
+        WHEN_COMMIT: reached = `SX_FAULT_MODEL.commits >= fault_count[f];
+        WHEN_ABORT: reached = `SX_FAULT_MODEL.aborts >= fault_count[f];
+        WHEN_PUSH: reached = `SX_FAULT_PUSHES >= fault_count[f];
         WHEN_TESTED: reached = u_sweep_mon.tested[fault_group[f]] >= fault_count[f];
         WHEN_PASSED: reached = u_sweep_mon.passes >= fault_count[f];
+        WHEN_LLR: reached = `SX_FAULT_LLR_BEATS >= fault_count[f];
+        WHEN_RESULT: reached = `SX_FAULT_RESULTS >= fault_count[f];
         default: reached = 0;
       endcase
       if (!fault_armed[f] && reached) begin
@@ -232,7 +252,7 @@ module sx_fault_inject;
 
   // Turn the assertions back on once every faulty shifter group is out of use
   always @(posedge clk) begin
-    if (asserts_off && sx_tb_top.rst_n
+    if (asserts_off && `SX_FAULT_TB.rst_n
         && ((shifter_groups & `SX_FAULT_CORE.repair.group_enable) == '0
             || `SX_FAULT_CORE.repair.mode == MODE_FAILED)) begin
       $asserton;
@@ -324,11 +344,13 @@ module sx_fault_inject;
     end
   end
 
-  // Epoch rules on the result stream
+  // Epoch rules on the result stream; the lookaside host model checks them
+  // on the completion ring
+`ifndef SX_TB_LOOKASIDE
   always @(posedge clk) begin
-    if (sx_tb_top.rst_n && sx_tb_top.res_if.tvalid && sx_tb_top.res_if.tready) begin
+    if (`SX_FAULT_TB.rst_n && `SX_FAULT_TB.res_if.tvalid && `SX_FAULT_TB.res_if.tready) begin
       logic [RES_W-1:0] beat;
-      beat = sx_tb_top.res_if.tdata;
+      beat = `SX_FAULT_TB.res_if.tdata;
       if (!in_packet) begin
         case (int'(beat[3:0]))
           KIND_RESULT: packet_epoch = int'(beat[23:16]);
@@ -351,7 +373,7 @@ module sx_fault_inject;
           default: ;
         endcase
       end
-      if (sx_tb_top.res_if.tlast && in_packet && int'(beat[1:0]) == OUTCOME_DECODED) begin
+      if (`SX_FAULT_TB.res_if.tlast && in_packet && int'(beat[1:0]) == OUTCOME_DECODED) begin
         if (aborted_epoch[packet_epoch])
           note_error($sformatf(
                      "decoded result of aborted epoch %0d after its abort message", packet_epoch));
@@ -364,13 +386,14 @@ module sx_fault_inject;
                      ));
         expect_next_epoch = 0;
       end
-      in_packet = !sx_tb_top.res_if.tlast && (in_packet || int'(beat[3:0]) == KIND_RESULT);
+      in_packet = !`SX_FAULT_TB.res_if.tlast && (in_packet || int'(beat[3:0]) == KIND_RESULT);
     end
   end
+`endif
 
   // Closing checks once every job is released
   always @(posedge clk) begin
-    if (!checked && sx_tb_top.u_mac.finished) begin
+    if (!checked && `SX_FAULT_MODEL.finished) begin
       group_mask_t failed;
       array_mode_e mode;
       checked = 1;
@@ -381,7 +404,7 @@ module sx_fault_inject;
           note_error($sformatf("fault%0d %s was never forced", f + 1, fault_text[f]));
       end
       $display("fault_inject: %0d faults forced, failed groups 0x%07h, mode %0d, %0d aborts",
-               faults, failed, mode, sx_tb_top.u_mac.aborts);
+               faults, failed, mode, `SX_FAULT_MODEL.aborts);
       if (asserts_off)
         note_error($sformatf("assertions still off: groups 0x%07h never mapped out", shifter_groups
                    ));
@@ -389,10 +412,10 @@ module sx_fault_inject;
         note_error($sformatf("failed groups 0x%07h, expected 0x%07h", failed, expect_failed));
       if (expect_mode >= 0 && int'(mode) != expect_mode)
         note_error($sformatf("array mode %0d, expected %0d", mode, expect_mode));
-      if (expect_aborts >= 0 && sx_tb_top.u_mac.aborts < expect_aborts)
+      if (expect_aborts >= 0 && `SX_FAULT_MODEL.aborts < expect_aborts)
         note_error(
             $sformatf(
-            "%0d abort messages, expected at least %0d", sx_tb_top.u_mac.aborts, expect_aborts));
+            "%0d abort messages, expected at least %0d", `SX_FAULT_MODEL.aborts, expect_aborts));
       if ((failed & ~forced_groups) != '0)
         note_error($sformatf("groups 0x%07h failed with no forced fault", failed & ~forced_groups));
       u_sweep_mon.report(forced_groups, failed);
@@ -402,6 +425,11 @@ module sx_fault_inject;
 endmodule
 
 `undef SX_FAULT_CORE
+`undef SX_FAULT_MODEL
+`undef SX_FAULT_PUSHES
+`undef SX_FAULT_LLR_BEATS
+`undef SX_FAULT_RESULTS
+`undef SX_FAULT_TB
 
 `else
 

@@ -2,7 +2,15 @@
 
 `ifndef SX_TB_DUT
 
-`define SX_FAULT_CORE sx_tb_top.u_dut.u_core
+// Bench paths: the inline bench, or the lookaside bench with SX_TB_LOOKASIDE
+`ifdef SX_TB_LOOKASIDE
+`define SX_FAULT_TB sx_la_tb_top
+`define SX_FAULT_MODEL sx_la_tb_top.u_host
+`else
+`define SX_FAULT_TB sx_tb_top
+`define SX_FAULT_MODEL sx_tb_top.u_mac
+`endif
+`define SX_FAULT_CORE `SX_FAULT_TB.u_dut.u_core
 
 module sx_fault_record #(
     parameter int GROUP = 5,
@@ -161,7 +169,7 @@ module sx_fault_record #(
   // lanes hold no state from before that cycle that the test reads, because
   // the program starts every slot, old_q and Q RAM entry it reads.
   always @(negedge clk) begin
-    if (!done && fd != 0 && sx_tb_top.rst_n) begin
+    if (!done && fd != 0 && `SX_FAULT_TB.rst_n) begin
       bit active;
       active = `SX_FAULT_CORE.lane_test.active && int'(`SX_FAULT_CORE.lane_test.group) == GROUP;
       if (!recording && active) recording = 1;
@@ -183,5 +191,7 @@ module sx_fault_record #(
 endmodule
 
 `undef SX_FAULT_CORE
+`undef SX_FAULT_MODEL
+`undef SX_FAULT_TB
 
 `endif

@@ -2,7 +2,15 @@
 
 `ifndef SX_TB_DUT
 
-`define SX_FAULT_CORE sx_tb_top.u_dut.u_core
+// Bench paths: the inline bench, or the lookaside bench with SX_TB_LOOKASIDE
+`ifdef SX_TB_LOOKASIDE
+`define SX_FAULT_TB sx_la_tb_top
+`define SX_FAULT_MODEL sx_la_tb_top.u_host
+`else
+`define SX_FAULT_TB sx_tb_top
+`define SX_FAULT_MODEL sx_tb_top.u_mac
+`endif
+`define SX_FAULT_CORE `SX_FAULT_TB.u_dut.u_core
 
 module sx_fault_sweep_mon (
     input logic clk
@@ -110,7 +118,7 @@ module sx_fault_sweep_mon (
   // Compact the responses of each sub-test; every start pulse clears the
   // MISR and opens a new window
   always @(posedge clk) begin
-    if (!sx_tb_top.rst_n) begin
+    if (!`SX_FAULT_TB.rst_n) begin
       testing = 0;
       grant_group = -1;
       primary_failed = 0;
@@ -234,7 +242,7 @@ module sx_fault_sweep_mon (
 
   // Time each sweep and count decoder busy cycles inside it
   always @(posedge clk) begin
-    if (sx_tb_top.rst_n) begin
+    if (`SX_FAULT_TB.rst_n) begin
       if (sweeping && `SX_FAULT_CORE.cfg.decoder_busy) busy_in_sweep++;
       if (sweeping && `SX_FAULT_CORE.cfg.sweep_passed) pass_seen = 1;
       if (`SX_FAULT_CORE.cfg.sweep_passed && !passed_last) passes++;
@@ -295,7 +303,7 @@ module sx_fault_sweep_mon (
     if (need_all)
       $display(
           "TARGET signature %0s %0s %0d of %0d groups match the stored signature",
-          sx_tb_top.case_label,
+          `SX_FAULT_TB.case_label,
           covered == GROUPS ? "MET" : "MISSED",
           covered,
           GROUPS
@@ -328,11 +336,11 @@ module sx_fault_sweep_mon (
     if (near == 0) begin
       $display(
           "TARGET sweep_time %0s MISSED not measured: no sweep ran at %.0f to %.0f %% decoder load",
-          sx_tb_top.case_label, LOAD_LOW, LOAD_HIGH);
+          `SX_FAULT_TB.case_label, LOAD_LOW, LOAD_HIGH);
       return;
     end
     $display("TARGET sweep_time %0s %0s %0d cycles at %.1f %% decoder load, target 250000 at 75 %%",
-             sx_tb_top.case_label, real'(longest) <= TARGET_CYCLES ? "MET" : "MISSED", longest,
+             `SX_FAULT_TB.case_label, real'(longest) <= TARGET_CYCLES ? "MET" : "MISSED", longest,
              longest_load);
   endfunction
 
@@ -344,5 +352,7 @@ module sx_fault_sweep_mon (
 endmodule
 
 `undef SX_FAULT_CORE
+`undef SX_FAULT_MODEL
+`undef SX_FAULT_TB
 
 `endif

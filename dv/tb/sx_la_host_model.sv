@@ -140,6 +140,12 @@ module sx_la_host_model #(
   int resend[$];
   int aborted_inst[$];
   bit cancel_expected[int];
+  bit aborted_epoch[256];
+
+  // Repair status read after each ABORT_ACK
+  bit repair_read;
+  logic [31:0] repair_groups;
+  logic [31:0] repair_status;
 
   // Ring entries whose JOB_STATUS word 0 is read after their result entry
   int status_inst[$];
@@ -165,6 +171,7 @@ module sx_la_host_model #(
   int llr_returned[int];
   longint unsigned llr_done[int];
   longint unsigned entry_write[int];
+  longint unsigned result_first_write[int];
   int result_writes;
   bit aw_completion[$];
   longint unsigned aw_time[$];
@@ -179,6 +186,7 @@ module sx_la_host_model #(
   int queued_seen;
   int expect_waits;
   int expect_reuses;
+  int expect_reject_waits;
 
   // Descriptors written before the first abort entry, 0 for no limit
   int push_limit;
@@ -267,6 +275,10 @@ module sx_la_host_model #(
     resend.delete();
     aborted_inst.delete();
     cancel_expected.delete();
+    foreach (aborted_epoch[e]) aborted_epoch[e] = 0;
+    repair_read   = 0;
+    repair_groups = '0;
+    repair_status = '0;
     status_inst.delete();
     last_commit = -1;
     saw_result = 0;
@@ -292,6 +304,7 @@ module sx_la_host_model #(
     llr_returned.delete();
     llr_done.delete();
     entry_write.delete();
+    result_first_write.delete();
     result_writes = 0;
     aw_completion.delete();
     aw_time.delete();
@@ -326,6 +339,7 @@ module sx_la_host_model #(
     push_limit = 0;
     expect_waits = 0;
     expect_reuses = 0;
+    expect_reject_waits = 0;
     result_size_given.delete();
     llr_fault_job.delete();
     llr_fault_beat.delete();
@@ -375,6 +389,7 @@ module sx_la_host_model #(
         else if (fields == 2 && key == "push_limit") push_limit = first;
         else if (fields == 2 && key == "expect_waits") expect_waits = first;
         else if (fields == 2 && key == "expect_reuses") expect_reuses = first;
+        else if (fields == 2 && key == "expect_reject_waits") expect_reject_waits = first;
         else note_error($sformatf("lookaside.txt line %0d not parsed", number));
       end
     end
@@ -762,6 +777,10 @@ module sx_la_host_model #(
       note_error($sformatf("abort entry %h has nonzero reserved bits", entry));
     aborts++;
     $display("[%0d] abort epochs %0d to %0d", now, abort_oldest, abort_newest);
+    for (int e = abort_oldest;; e = (e + 1) % 256) begin
+      aborted_epoch[e] = 1;
+      if (e == abort_newest) break;
+    end
 
     // Results of the aborted epochs are dropped; none may be older
     foreach (waiting_inst[i]) begin
@@ -838,6 +857,9 @@ module sx_la_host_model #(
     u_apb.read_ok(REG_STATUS, value);
     if (value[STATUS_ABORT_WAIT])
       note_error($sformatf("STATUS 0x%h after ABORT_ACK, ABORT_PENDING set", value));
+    repair_status = value;
+    u_apb.read_ok(REG_FAILED_GROUPS, repair_groups);
+    repair_read = 1;
     $display("[%0d] ABORT_ACK written, %0d jobs to resubmit", now, resend.size());
     for (int i = resend.size() - 1; i >= 0; i--) submit.push_front(resend[i]);
     resend.delete();
@@ -965,6 +987,12 @@ module sx_la_host_model #(
                        result_epoch
                        ));
           first_after_abort = 0;
+          if (aborted_epoch[result_epoch])
+            note_error($sformatf(
+                       "decoded result of job %0d in aborted epoch %0d after its abort entry",
+                       job,
+                       result_epoch
+                       ));
 
           // A decoded result of an epoch that may still abort is compared at its commit
           if (!lane_fault) check_result(inst, entry);
@@ -996,6 +1024,8 @@ module sx_la_host_model #(
         commits++;
         if (entry[255:224] != {4'd0, 4'(KIND_COMMIT), 24'd0} || entry[223:24] != '0)
           note_error($sformatf("commit entry %h has nonzero reserved bits", entry));
+        if (aborted_epoch[epoch])
+          note_error($sformatf("commit entry names aborted epoch %0d", epoch));
         foreach (waiting_inst[i]) begin
           if (waiting_epoch[i] == epoch || (!found && lost_unresolved > 0)) begin
             // An older epoch released here had its commit entry lost
@@ -1224,6 +1254,18 @@ module sx_la_host_model #(
         end
       end
 
+      // Time the first write into each result buffer
+      if (aw_take && u_mem.region_name(host.awaddr) == "results") begin
+        foreach (result_addr[job]) begin
+          if (host.awaddr + addr_t'(LLR_BEAT_BYTES) > result_addr[job]
+              && host.awaddr < result_addr[job] + addr_t'(result_size[job])
+              && !result_first_write.exists(
+                  job
+              ))
+            result_first_write[job] = cycle;
+        end
+      end
+
       // Pair each write burst with its address, in order, because write data
       // can lead its address
       if (aw_take) begin
@@ -1292,8 +1334,10 @@ module sx_la_host_model #(
   function automatic void check_packet_waits(longint unsigned core_end[$]);
     int waits;
     int reuses;
-    waits  = 0;
+    int reject_waits;
+    waits = 0;
     reuses = 0;
+    reject_waits = 0;
     foreach (entry_write[inst]) begin
       if (inst >= core_end.size() || entry_write[inst] <= core_end[inst])
         note_error($sformatf(
@@ -1324,9 +1368,34 @@ module sx_la_host_model #(
           inst_job[inst], llr_done[inst], tested ? ", which had a read error" : "");
       if (tested) reuses++;
     end
+
+    // A rejected job's result is written to its buffer as soon as it leaves
+    // the core, and its entry waits for the job's packet
+    foreach (inst_final[inst]) begin
+      int job;
+      job = inst_job[inst];
+      if (inst_final[inst] != STATE_REJECTED || !entry_write.exists(
+              inst
+          ) || !llr_done.exists(
+              inst
+          ) || !result_first_write.exists(
+              job
+          ) || inst >= core_end.size())
+        continue;
+      $display(
+          "rejected ring entry %0d (job %0d): result buffer written from %0d, packet read whole at %0d and passed into the core at %0d, entry written at %0d",
+          inst, job, result_first_write[job], llr_done[inst], core_end[inst], entry_write[inst]);
+      if (result_first_write[job] < llr_done[inst]) reject_waits++;
+    end
     $display(
-        "%0d cancelled entries written within %0d cycles of their packet's end at the core, %0d handles pushed again during an old packet with a read error",
-        waits, ENTRY_WAIT_CYCLES, reuses);
+        "%0d cancelled entries written within %0d cycles of their packet's end at the core, %0d handles pushed again during an old packet with a read error, %0d rejected results sent while their packets were read",
+        waits, ENTRY_WAIT_CYCLES, reuses, reject_waits);
+    if (reject_waits < expect_reject_waits)
+      note_error($sformatf(
+                 "%0d rejected results left the core while their packets were read, expected at least %0d",
+                 reject_waits,
+                 expect_reject_waits
+                 ));
     if (waits < expect_waits)
       note_error($sformatf(
                  "%0d cancelled entries waited for their packets, expected at least %0d",
@@ -1339,6 +1408,31 @@ module sx_la_host_model #(
                  reuses,
                  expect_reuses
                  ));
+  endfunction
+
+  // Whether a soft-buffer read of ADDRESS can come from one job only, and that
+  // job has LLRs returned. Only retransmissions read, so the read belongs to
+  // the single retransmission of its slot in the ring without a result entry.
+  function automatic bit read_owner_started(logic [39:0] address);
+    int slot;
+    int owners;
+    bit started;
+    slot = slot_of_address(address, config_addr, config_data);
+    owners = 0;
+    started = 0;
+    for (int inst = next_inst; inst < inst_job.size(); inst++) begin
+      int job;
+      job = inst_job[inst];
+      if (desc0[job][27] || int'(desc3[job][7:0]) != slot) continue;
+      owners++;
+      started = llr_returned.exists(inst);
+    end
+    return owners == 1 && started;
+  endfunction
+
+  // Whether a decoded result waits for the commit of its epoch
+  function automatic bit epoch_results_waiting();
+    return waiting_inst.size() > 0;
   endfunction
 
   // Run the case until every expected job is released or a stop is requested

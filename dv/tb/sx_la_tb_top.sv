@@ -133,7 +133,6 @@ module sx_la_tb_top;
   longint unsigned timeout;
   longint unsigned rng;
   bit ended;
-  bit started;
   bit write_faults;
 
   // Clock, reset and cycle count
@@ -142,7 +141,6 @@ module sx_la_tb_top;
     rst_n = 0;
     rst_n_next = 0;
     ended = 0;
-    started = 0;
     cycle = 0;
   end
 
@@ -193,94 +191,28 @@ module sx_la_tb_top;
     end
   end
 
-  // Lane fault: a node-processor result bit stuck from the testbench,
-  // +lane_fault=GROUP,LANE,BIT,VALUE,COMMITS,DELAY with LANE 0 or 9, forced
-  // DELAY cycles after the host has taken COMMITS commit entries. The fault
-  // also waits for the first LLR beat read, because an idle-time sweep that
-  // finds it before any job starts repairs the group with no abort.
-  string lane_fault_text;
-  int fault_group;
-  int fault_lane;
-  int fault_bit;
-  int fault_value;
-  int fault_commits;
-  int fault_delay;
-  bit fault_armed;
-  bit fault_fired;
-  bit fire;
-  longint unsigned fault_due;
+  // Lane faults come from the shared injector (+faultN, dv/tb/sx_fault_inject.sv)
+  bit lane_fault;
   int expect_failed;
   int expect_mode;
   int expect_aborts;
 
-  initial fire = 0;
-
   function automatic void read_lane_fault();
-    fault_armed = 0;
-    fault_fired = 0;
-    fault_group = -1;
-    if ($value$plusargs("lane_fault=%s", lane_fault_text)) begin
-      if ($sscanf(
-              lane_fault_text,
-              "%d,%d,%d,%d,%d,%d",
-              fault_group,
-              fault_lane,
-              fault_bit,
-              fault_value,
-              fault_commits,
-              fault_delay
-          ) != 6 || fault_group < 0 || fault_group >= sx_pkg::GROUPS ||
-              !(fault_lane inside {0, 9}) || fault_bit < 0 || fault_bit >= sx_pkg::POST_W) begin
-        note_error($sformatf("+lane_fault=%s cannot be placed", lane_fault_text));
-        fault_group = -1;
-      end
-    end
+    lane_fault = $test$plusargs("fault1=") || $test$plusargs("fault2=") ||
+        $test$plusargs("fault3=");
     if (!$value$plusargs("expect_failed=%h", expect_failed)) expect_failed = -1;
     expect_mode   = plusarg_int("expect_mode", -1);
     expect_aborts = plusarg_int("expect_aborts", -1);
   endfunction
 
-  // Arm the fault, then force it for the rest of the run
-  always @(posedge clk) begin
-    fire <= 0;
-    if (rst_n && started && fault_group >= 0 && !fault_fired) begin
-      if (!fault_armed && u_host.commits >= fault_commits && u_host.llr_beats_read > 0) begin
-        fault_armed = 1;
-        fault_due   = cycle + longint'(fault_delay);
-      end
-      if (fault_armed && cycle >= fault_due) begin
-        fault_fired = 1;
-        fire <= 1;
-        $display("[%0d] forcing lane fault %s", cycle, lane_fault_text);
-      end
-    end
-  end
-
-  for (genvar g = 0; g < sx_pkg::GROUPS; g++) begin : g_fault_group
-    for (genvar i = 0; i < 2; i++) begin : g_fault_lane
-      localparam int LANE = i == 0 ? 0 : 9;
-      for (genvar b = 0; b < sx_pkg::POST_W; b++) begin : g_fault_bit
-        always @(posedge clk) begin
-          if (fire && fault_group == g && fault_lane == LANE && fault_bit == b) begin
-            if (fault_value != 0)
-              force u_dut.u_core.u_array.g_group[g].u_group.g_lane[LANE].u_lane.result[b] = 1'b1;
-            else force u_dut.u_core.u_array.g_group[g].u_group.g_lane[LANE].u_lane.result[b] = 1'b0;
-          end
-        end
-      end
-    end
-  end
-
   // Repair state at the end of a lane-fault run, read over APB
   task automatic check_repair();
     logic [31:0] value;
     bit error;
-    if (fault_group >= 0 && !fault_fired)
-      note_error($sformatf("lane fault %s was never forced", lane_fault_text));
     u_host.u_apb.read(REG_FAILED_GROUPS, value, error);
     if (expect_failed >= 0 && (error || value != 32'(expect_failed)))
       note_error($sformatf("FAILED_GROUPS 0x%h, expected 0x%h", value, expect_failed));
-    if (fault_group < 0 && value != '0)
+    if (!lane_fault && value != '0)
       note_error($sformatf("FAILED_GROUPS 0x%h with no lane fault", value));
     $display("repair: FAILED_GROUPS 0x%h, %0d aborts, %0d cancelled", value, u_host.aborts,
              u_host.cancels);
@@ -560,7 +492,6 @@ module sx_la_tb_top;
     timeout = longint'(plusarg_int("timeout", 2000000));
     rng = rng_seed(seed, 98);
     read_lane_fault();
-    started = 1;
     $display(
         "sx_la_tb_top: case %s, seed %0d, backpressure %0d%%, read latency %0d, intake %0d, reset test %0d",
         case_dir, seed, backpressure, latency, intake, reset_test);
@@ -572,7 +503,7 @@ module sx_la_tb_top;
     // Load the case and its soft-buffer faults
     u_host.load_case(case_dir);
     u_host.corrupt_result = break_name == "result_data";
-    u_host.lane_fault = fault_group >= 0;
+    u_host.lane_fault = lane_fault;
     write_faults = 0;
     foreach (u_host.fault_kind[i]) begin
       if (u_host.fault_kind[i] == "read") u_mem.add_read_fault(u_host.fault_addr[i]);
@@ -652,4 +583,5 @@ module sx_la_tb_top;
     $finish;
   end
 
+  sx_fault_inject u_fault_inject ();
 endmodule

@@ -217,4 +217,32 @@ package sx_tb_case_pkg;
     return "";
   endfunction
 
+  // HARQ slot of a soft-buffer address under the SB_BASE and SB_LAYOUT writes
+  // of config.txt, with the strides raised and lowered as the registers do
+  function automatic int slot_of_address(logic [39:0] address, logic [11:0] addrs[$],
+                                         logic [31:0] values[$]);
+    logic [39:0] base;
+    int cb_shift;
+    int half_shift;
+    int slot_shift;
+    base = '0;
+    cb_shift = 16;
+    half_shift = 24;
+    slot_shift = 25;
+    foreach (addrs[i]) begin
+      if (addrs[i] == REG_SB_BASE_LO) base[31:10] = values[i][31:10];
+      if (addrs[i] == REG_SB_BASE_HI) base[39:32] = values[i][7:0];
+      if (addrs[i] == REG_SB_LAYOUT) begin
+        cb_shift   = int'(values[i][4:0]);
+        half_shift = int'(values[i][12:8]);
+        slot_shift = int'(values[i][20:16]);
+      end
+    end
+    if (cb_shift < 15) cb_shift = 15;
+    if (cb_shift > 22) cb_shift = 22;
+    if (half_shift < cb_shift + 8) half_shift = cb_shift + 8;
+    if (slot_shift < half_shift + 1) slot_shift = half_shift + 1;
+    return int'((address - base) >> slot_shift);
+  endfunction
+
 endpackage
