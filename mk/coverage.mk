@@ -17,7 +17,7 @@ VERILATOR_COVERAGE ?= verilator_coverage
 TB_COVERAGE_OFF   := dv/coverage/top_coverage_off.vlt
 TB_COVERAGE_FLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user $(TB_COVERAGE_OFF))
 TB_COVERAGE_SOURCES := $(TB_COVERAGE_OFF) dv/coverage/sx_cover_points.sv dv/coverage/sx_cover_bind.sv \
-	dv/coverage/sx_cover_la_points.sv dv/coverage/sx_cover_la_bind.sv
+	dv/coverage/sx_cover_la_points.sv dv/coverage/sx_cover_la_bind.sv dv/coverage/sx_cover_tb_points.sv
 # The report keeps only the points of the files in TB_COVERAGE_OFF from the
 # unit runs
 UNIT_COVERAGE_FLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line)
@@ -29,7 +29,7 @@ unit_coverage_list = $(if $(filter 1,$(COVERAGE)),rm -rf $(COVERAGE_DATA)/$(1) \
 unit_coverage_plusarg = $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(COVERAGE_DATA)/$(1)/$(1).dat)
 
 TB_COVERAGE_FILES   := $(if $(filter 1,$(COVERAGE)),dv/coverage/sx_cover_points.sv \
-	dv/coverage/sx_cover_bind.sv)
+	dv/coverage/sx_cover_bind.sv dv/coverage/sx_cover_tb_points.sv)
 LA_COVERAGE_FILES   := $(if $(filter 1,$(COVERAGE)),dv/coverage/sx_cover_la_points.sv \
 	dv/coverage/sx_cover_la_bind.sv)
 

@@ -11,13 +11,7 @@ bind sx_ldpc_core sx_cover_points u_sx_cover_points (
     .res_tready  (res_out.tready),
     .res_tdata   (res_out.tdata),
     .res_tlast   (res_out.tlast),
-    .sb_rvalid   (sb.rvalid),
-    .sb_rready   (sb.rready),
-    .sb_rresp    (sb.rresp),
     .mode        (repair.mode),
     .group_enable(repair.group_enable),
-    .half_high   (repair.half_high),
-    .ctx_valid   (ctx_commit.valid),
-    .ctx_ready   (ctx_commit.ready),
-    .ctx_abort   (ctx_commit.action == ctx_commit.ACTION_ABORT)
+    .half_high   (repair.half_high)
 );

@@ -18,21 +18,11 @@ module sx_cover_points
     input logic [RES_BUS_W-1:0] res_tdata,
     input logic                 res_tlast,
 
-    // Soft-buffer read data
-    input logic       sb_rvalid,
-    input logic       sb_rready,
-    input logic [1:0] sb_rresp,
-
-    // Repair map and context abort
+    // Repair map
     input array_mode_e mode,
     input group_mask_t group_enable,
-    input logic        half_high,
-    input logic        ctx_valid,
-    input logic        ctx_ready,
-    input logic        ctx_abort
+    input logic        half_high
 );
-
-  localparam logic [1:0] RESP_SLVERR = 2'b10;
 
   typedef enum logic [2:0] {
     REPAIR_FULL,
@@ -51,8 +41,6 @@ module sx_cover_points
   bg_e     bg_last;
   logic    bg_switched;
   logic    bg_switch_again;
-  logic    job_reading;
-  logic    read_seen;
   repair_e repair_state;
   repair_e repair_state_q;
   logic    repair_seen;
@@ -194,19 +182,6 @@ module sx_cover_points
 
   assign bg_switch_again = job_take && bg_valid && (job.desc.bg != bg_last) && bg_switched;
 
-  // Note whether the job in the combiner has had a good read beat
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      job_reading <= 1'b0;
-      read_seen   <= 1'b0;
-    end else if (job_take) begin
-      job_reading <= 1'b1;
-      read_seen   <= 1'b0;
-    end else if (sb_rvalid && sb_rready && sb_rresp == 2'b00) begin
-      read_seen <= job_reading;
-    end
-  end
-
   // Place the wrap and the filler range on the circular buffer
   assign span = job.ncb - job.k0;
   assign filler_start = NCB_W'(job.kprime) - NCB_W'({job.zc, 1'b0});
@@ -232,13 +207,5 @@ module sx_cover_points
 
   c_bg_switch_back_to_back :
   cover property (@(posedge clk) disable iff (!rst_n) bg_switch_again);
-
-  c_read_slverr_mid_job :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      sb_rvalid && sb_rready && sb_rresp == RESP_SLVERR && read_seen);
-
-  c_lane_fail_after_spare :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      ctx_valid && ctx_ready && ctx_abort && !(&group_enable));
 
 endmodule

@@ -134,6 +134,11 @@ module sx_mac_model #(
   longint unsigned race_rng;
   bit sweep_request;
 
+  // Repair status read after each ABORT_ACK
+  bit repair_read;
+  logic [31:0] repair_groups;
+  logic [31:0] repair_status;
+
   // Host faults for the negative runs: a wrong tag or inverted LLRs on job 0
   string break_name;
 
@@ -179,6 +184,9 @@ module sx_mac_model #(
     inst_decode_start.delete();
     inst_decode_end.delete();
     inflight.delete();
+    repair_read   = 0;
+    repair_groups = '0;
+    repair_status = '0;
     unresolved.delete();
     submit.delete();
     rx_data.delete();
@@ -635,6 +643,9 @@ module sx_mac_model #(
     u_apb.write_expect(REG_CTRL, (32'(ctrl_enable) << CTRL_ENABLE) | (32'h1 << CTRL_ABORT_ACK), 0);
     u_apb.read_ok(REG_STATUS, status);
     if (status[STATUS_ABORT_WAIT]) note_error($sformatf("STATUS 0x%h after ABORT_ACK", status));
+    repair_status = status;
+    u_apb.read_ok(REG_FAILED_GROUPS, repair_groups);
+    repair_read = 1;
     acks++;
     ack_push = inst_job.size();
     abort_newest = newest;
@@ -700,6 +711,32 @@ module sx_mac_model #(
       if (llr.tlast) packets_seen++;
     end
   end
+
+  // Whether a soft-buffer read of ADDRESS can come from one job only, and that
+  // job has LLRs taken. Only retransmissions read, so the read belongs to the
+  // single retransmission of its slot pushed and without a result.
+  function automatic bit read_owner_started(logic [39:0] address);
+    int slot;
+    int owners;
+    bit started;
+    slot = slot_of_address(address, config_addr, config_data);
+    owners = 0;
+    started = 0;
+    foreach (inflight[i]) begin
+      int job;
+      job = inst_job[inflight[i]];
+      if (desc0[job][27] || int'(desc3[job][7:0]) != slot) continue;
+      owners++;
+      started = inst_llr_start[inflight[i]] != 0;
+    end
+    return owners == 1 && started;
+  endfunction
+
+  // Whether a decoded result waits for the commit of its epoch
+  function automatic bit epoch_results_waiting();
+    foreach (unresolved[i]) if (inst_state[unresolved[i]] == DONE) return 1;
+    return 0;
+  endfunction
 
   // Run the case until every job is released or a stop is requested
   task automatic run();
