@@ -246,9 +246,12 @@ def suite_reject_wait():
     A decoded job comes first. Its result leaves the core only after its
     decode, and the rejected job behind it has a packet of 3,000 beats, so the
     rejected result is sent while that packet is still read. The second
-    rejected job has a short packet behind the long one, and the decoded job
-    after both reads its packet last. The long packet has a read error on its
-    last beat, which must not mark the rejected result.
+    rejected job has a short packet behind the long one. The third is a
+    retransmission on the first job's slot with another Zc, rejected for
+    HARQ_MISMATCH when it would start, again with a packet of 3,000 beats.
+    The decoded job after them reads its packet last. The first long packet
+    has a read error on its last beat, which must not mark the rejected
+    result.
     """
     case = LookasideCase(Case("reject_wait", SEED + 31), ring_log2=3, cpl_log2=3)
     a = tbs_for(2, 36, 1, "many")
@@ -258,12 +261,16 @@ def suite_reject_wait():
                                     "QM, a packet of 3,000 beats")
     short_reject = case.case.add_raw(Job(tbs=a, bg=2, g=602, qm=4, nl=1, slot=3, max_iter=4),
                                      "G_MULTIPLE, a packet of 10 beats")
+    mismatch = case.case.add("m", tbs_for(2, 40, 1, "many"), rv=2, new_data=False, qm=2,
+                             g=192000, slot=1, channel="mild", max_iter=4,
+                             note="HARQ_MISMATCH, other Zc on the first job's slot")
     case.case.add("b", a, rate=0.5, qm=2, slot=4, channel="mild", max_iter=4,
                   note="decoded behind the rejected jobs")
     case.case.expect(long_reject, "reject with QM", lambda r: r.reject == 1)
     case.case.expect(short_reject, "reject with G_MULTIPLE", lambda r: r.reject == 3)
+    case.case.expect(mismatch, "reject with HARQ_MISMATCH", lambda r: r.reject == 7)
     case.llr_faults = [(long_reject, packet_beats(case.case.entries[long_reject].job) - 1)]
-    case.expect_reject_waits = 2
+    case.expect_reject_waits = 3
     return [case]
 
 
