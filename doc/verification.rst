@@ -745,11 +745,20 @@ RTL carries no coverage pragma.
 Cover points
 ~~~~~~~~~~~~
 
-The cover points are in ``dv/coverage/sx_cover_points.sv``, which is bound
+Most cover points are in ``dv/coverage/sx_cover_points.sv``, which is bound
 into ``sx_ldpc_core`` and so runs in both tops. It samples each decoded job as
-the combiner takes it, each result trailer on the core's result stream, the
-repair map each time its mode changes, the soft-buffer read responses and the
-context aborts. ``dv/coverage/cover_points.txt`` lists every point by its
+the combiner takes it, each result trailer on the core's result stream and
+the repair map each time its mode changes. The points of the test plan's
+error and repair corners are taken from the top's ports and the testbench's
+own events instead, in ``dv/coverage/sx_cover_tb_points.sv``, which is bound
+into both testbench tops. A soft-buffer read is given to a job when, at its
+read address, exactly one retransmission of the read's slot is pushed and has
+no result yet, because only retransmissions read the soft buffer, and that
+job has had an LLR beat taken. A lane fault counts as forced inside an epoch
+when the host holds a decoded result that waits for its commit, and as
+after the spare when the STATUS and FAILED_GROUPS read after the last
+ABORT_ACK show one failed group at full width.
+``dv/coverage/cover_points.txt`` lists every point by its
 name in the database. Verilator's ``get_coverage()`` returns zero, so the
 counts are read from the merged database, and a point is hit when its count
 over every run is above zero.
@@ -781,11 +790,15 @@ over every run is above zero.
    * - ``c_bg_switch_back_to_back``
      - a decoded job that switches the base graph after a job that switched it
    * - ``c_read_slverr_mid_job``
-     - an SLVERR soft-buffer read response after an OKAY one since the job
-       entered the combiner
+     - an SLVERR read beat on ``m_sb`` whose read can belong to one job only,
+       after that job's first LLR beat (``dv/coverage/sx_cover_tb_points.sv``)
    * - ``c_lane_fail_after_spare``
-     - a context abort while a group is already mapped out, so a lane failed
-       inside an epoch after the spare was taken
+     - a lane fault forced by the testbench inside an uncommitted epoch after
+       the repair status shows the spare in use
+       (``dv/coverage/sx_cover_tb_points.sv``)
+   * - ``c_la_llr_read_error``
+     - a lookaside JOB_STATUS word 0 read over APB with the LLR read error
+       bit set (``dv/coverage/sx_cover_tb_points.sv``)
    * - ``c_la_truncated``, ``c_la_write_error``
      - a lookaside completion entry of a result with the truncation flag, or
        with the result write-error flag (``dv/coverage/sx_cover_la_points.sv``,
@@ -799,6 +812,19 @@ TEST_TARGETS="test-top test-faults test-lookaside-top test-np test-shift"
 TEST_JOBS=6``, whose runs left 119 coverage files of the top-level targets
 and one each of ``test-shift`` and ``test-np``. Every one of the 66 cover
 points was hit.
+
+After the three points on testbench events were added, ``make coverage``
+was run again over ``make test-top``, ``make test-faults``, ``make
+test-lookaside-top``, ``make test-shift`` and ``make test-np`` run one after
+another (125 coverage files of the top-level targets, 127 merged). It gave
+98 passing result lines and none failing, all 67 cover points hit, and
+98.8 % of lines and 98.0 % of branches in total. ``c_read_slverr_mid_job``
+was hit 32 times (16 in ``test-top`` and 16 in the lookaside
+``host_errors/random/sb_read_error``), ``c_lane_fail_after_spare`` once (in
+``fault_zc192/half_low_after_spare``, whose file comes from a run of that
+case alone after its second fault was changed to a result bit) and
+``c_la_llr_read_error`` 40 times. The unit table below is from the earlier
+run.
 
 .. list-table::
    :header-rows: 1

@@ -13,8 +13,11 @@ its shifter slice.
 Forced lane faults
 ------------------
 
-The fault injector (``dv/tb/sx_fault_inject.sv``) sits in ``sx_tb_top`` and
-does nothing unless a fault plusarg is given. It forces one bit of a net
+The fault injector (``dv/tb/sx_fault_inject.sv``) sits in the inline
+testbench ``sx_tb_top`` and in the lookaside testbench ``sx_la_tb_top``, and
+it does nothing unless a fault plusarg is given. The lookaside build defines
+``SX_TB_LOOKASIDE``, which points the injector, its sweep monitor and its
+hold module at the lookaside bench and its host model. It forces one bit of a net
 inside a physical lane group with ``force`` from the testbench, so the RTL
 carries no switch for it. A fault is given as::
 
@@ -71,11 +74,21 @@ stays until the end of the run.
    * - ``cycle``
      - the testbench cycle count reaches COUNT
    * - ``commit``, ``abort``
-     - the MAC has received COUNT commit or abort messages
+     - the MAC has received COUNT commit or abort messages (the lookaside
+       host: taken COUNT commit or abort entries)
    * - ``push``
-     - the MAC has pushed COUNT jobs
+     - the MAC has pushed COUNT jobs (the lookaside host: written COUNT
+       descriptors)
+   * - ``llr``
+     - COUNT LLR beats have been taken on ``s_llr`` (the lookaside host: read
+       on ``m_host``)
+   * - ``result``
+     - the MAC has received COUNT result packets (the lookaside host: taken
+       COUNT result entries)
    * - ``tested``
      - the group test of GROUP has completed COUNT times
+   * - ``passed``
+     - COUNT sweeps have passed
 
 Once every job is released, the injector compares the state of the repair
 map with the run's expectations: ``+expect_failed`` (FAILED_GROUPS in hex),
@@ -84,7 +97,9 @@ abort messages). It also fails a run in which a group with no forced fault
 is marked failed, and it watches the result stream for three epoch rules:
 no decoded result of an aborted epoch follows its abort message, a commit
 message never names an aborted epoch, and the first decoded result after an
-abort carries the epoch after the newest aborted one.
+abort carries the epoch after the newest aborted one. In the lookaside
+testbench the host model checks the same three rules on the completion
+ring, and the ``res`` hold and ``+hold_sweep_now`` are not available.
 
 Held handshakes and the MAC's epoch script
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -250,6 +265,36 @@ The cases are listed in ``dv/tb/fault_tests.txt`` and written by
    * - ``proto_write_error/write_error_new_data``
      - SLVERR on one write of new data to a slot holding another block
      - protocol-model case ``proto_write_error_new_data``
+
+``make test-lookaside-top`` forces faults through the same injector on the
+jobs of the ``zc384``, ``zc192`` and ``array_failed`` cases, written into the
+descriptor ring by ``dv/tb/gen_la_cases.py``, and ``make
+test-lookaside-top-long`` on the ``harq_chain`` jobs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run (``dv/tb/lookaside_tests.txt``)
+     - Faults
+     - Expected
+   * - ``lane_fault/spare``, ``lane_fault_cancel/reuse``
+     - group 5 from the first LLR beat read
+     - the started epochs abort, the queued jobs are cancelled, and the
+       group is mapped onto the spare
+   * - ``fault_zc192/half_high``
+     - groups 2 and 10 from the first LLR beat read
+     - half width on the high groups
+   * - ``fault_zc192/half_low_after_spare``
+     - group 15 from the first LLR beat read, then group 20 once the host
+       has taken the first decoded result after the resubmission
+     - the spare, then a second rollback of an uncommitted epoch and half
+       width on the low groups
+   * - ``fault_array_failed/array_failed``
+     - groups 3, 12 and 20 from the first LLR beat read
+     - array failed, every job with outcome 3
+   * - ``lane_fault_retx/retx_fault`` (long list)
+     - group 6, 300 cycles after the first commit
+     - the epoch of the retransmission aborts and is resubmitted
 
 Group test signature and sweep time
 -----------------------------------

@@ -920,14 +920,27 @@ At the end the testbench reads FAILED_GROUPS and STATUS.MODE and compares
 them with ``+expect_failed`` and ``+expect_mode``, and counts the abort
 entries against ``+expect_aborts``.
 
-The fault is ``+lane_fault=GROUP,LANE,BIT,VALUE,COMMITS,DELAY``. The
-testbench forces bit BIT of the node-processor result of lane LANE (0 or 9)
-of physical group GROUP to VALUE, DELAY cycles after the host has taken
-COMMITS commit entries and the first LLR beat has been read, and holds it for
-the rest of the run. Waiting for the first LLR beat keeps an idle-time sweep
-from finding the fault before any job has started, which would repair the
-group with no abort. It uses the
-same net as the ``np_result`` faults of ``dv/tb/sx_fault_inject.sv``.
+Lane faults are forced by the injector of the inline fault tests
+(``dv/tb/sx_fault_inject.sv``, described in ``doc/verification_faults.rst``)
+with the same ``+faultN`` plusargs and expectations. The lookaside runs
+trigger a fault at the first LLR beat read (``llr,1``) or later. A fault
+forced from the start would let an idle-time sweep find it before any job
+has started, which repairs the group with no abort. The injector's own
+closing check reads the repair map inside the core, and the testbench also
+reads FAILED_GROUPS and STATUS.MODE over APB. After each ABORT_ACK the host
+reads STATUS and FAILED_GROUPS, which the cover point
+``c_lane_fail_after_spare`` uses. On an abort entry the host also marks the
+aborted epochs, and a later commit entry that names one, or a later decoded
+result entry of one, fails the run.
+
+A rejected job's entry is checked like any other result entry against the
+model's trailer (outcome 1, the reject code, no payload, with the epoch
+masked because it carries the open epoch for information only). The host
+also notes the first write into each result buffer. A rejected result whose
+buffer is written before its packet has been read whole has left the core
+while the packet was still read, and its entry must then wait until the
+packet has passed into the core. The run fails unless at least
+``expect_reject_waits`` rejected results did so.
 
 The host model also checks the traffic: descriptors are read in ring order
 and never past RING_HEAD, LLR packets are read in queue order, each burst
@@ -977,9 +990,18 @@ Suites
        share a 64-byte beat)
    * - ``intake``
      - The inline intake cases
-   * - ``lane_fault``, ``lane_fault_retx``
-     - The jobs of the inline fault cases ``zc384`` and ``harq_chain``, for
-       a lane fault given by the plusargs
+   * - ``lane_fault``, ``lane_fault_retx``, ``fault_zc192``,
+       ``fault_array_failed``
+     - The jobs of the inline fault cases ``zc384``, ``harq_chain``,
+       ``zc192`` and ``array_failed``, for lane faults given by the plusargs
+   * - ``reject_wait``
+     - ``reject_wait``: a decoded job (BG2, Zc 36), a job rejected for QM
+       with a packet of 3,000 beats and SLVERR on its last beat, a job
+       rejected for G_MULTIPLE with a packet of 10 beats, a retransmission
+       on the first job's slot at Zc 40 rejected for HARQ_MISMATCH with a
+       packet of 3,000 beats, and a decoded job. All three rejected results
+       must leave the core while their packets are read
+       (``expect_reject_waits`` 3).
    * - ``lane_fault_cancel``
      - ``cancel_reuse``: 36 jobs (BG2, Zc 36, one code block, G = 32,000,
        500 beats), EPOCH_JOBS 1, of which the host writes only the first 16
@@ -1018,7 +1040,13 @@ suite with a latency of one cycle (``fast``), the reset passes on the first
 case of ``smoke``, ``rings`` and ``host_errors``, a stuck bit on lane 9 of
 group 5 from the first LLR beat on (``lane_fault/spare``, which the first
 sweep finds and the spare replaces), the first case of ``lane_fault_cancel``
-with the same fault, and two negative runs. In
+with the same fault, the repair modes on the inline fault cases' jobs
+(``fault_zc192/half_high`` with groups 2 and 10 failing, so half width on
+the high groups, ``fault_zc192/half_low_after_spare`` with group 15 taking
+the spare and group 20 failing once the host holds the first decoded result
+after the resubmission, so half width on the low groups after a second
+rollback, and ``fault_array_failed/array_failed`` with groups 3, 12 and 20),
+``reject_wait/wait``, and two negative runs. In
 ``neg_aw_hold`` the testbench drops ``m_host_awvalid`` for one cycle, which
 ``a_host_aw_hold`` must catch, and in ``neg_result_data`` it changes one bit
 of the first result buffer in host memory, which the comparison must catch.
@@ -1112,23 +1140,59 @@ epoch 1 and reached the core only after epoch 0 committed, so the six
 retransmissions took 23,531 cycles (38.51). New data is not affected
 (63.74). This was the cause of the earlier figure of 38.51.
 
+The lane-fault and rejected-entry figures below come from ``make
+test-lookaside-top`` on the build with the shared injector, at a load
+average of about 25. Its 40 runs took 640 s of CPU time on four workers,
+and every functional run passed. ``fault_zc192/half_low_after_spare`` was
+then run again alone with a result-bit fault in place of a shifter-output
+fault for group 20, as the test list now gives it, because the shifter fault
+had turned the cover points off.
 In ``lane_fault/spare`` the fault was forced at cycle 547, a sweep failed,
-and the abort entry at cycle 6,050 named epochs 0 to 2. The five decoded
+and the abort entry at cycle 7,287 named epochs 0 to 2. The five decoded
 results were dropped, JOB_STATUS showed them aborted, job 5 came back
 cancelled, and after ABORT_ACK all six jobs decoded to the expected results
 with group 5 in FAILED_GROUPS and the array at full width.
 
 In ``lane_fault_cancel/reuse`` the fault was forced at cycle 532 and the
-abort entry at cycle 4,599 named epochs 0 to 3, one started job each. The
-host wrote ABORT_ACK at cycle 4,632, and ring entries 4 to 15 came back
-cancelled between cycles 5,177 and 12,121. Every cancelled entry was written
-4 cycles after its packet's last beat entered the core, 15 to 18 cycles after
-that beat was read, so all 12 waited for their packets. Ring entries 37 to
-47 (new jobs 21 to 31) took handles 5 to 15 between 151 and 933 cycles
-before the old packets of those handles, each with a read error on its last
-beat, were read whole. None of the new jobs showed the LLR read error in
-JOB_STATUS or in its entry, and all 36 jobs decoded to the expected results
-with group 5 in FAILED_GROUPS. The run took 26 seconds.
+abort entry at cycle 5,763 named epochs 0 to 3, one started job each. The
+host wrote ABORT_ACK at cycle 5,800, and ring entries 4 to 15 came back
+cancelled, the last entry written at cycle 13,286. Every cancelled entry was
+written 4 cycles after its packet's last beat entered the core, so all 12
+waited for their packets. Ring entries 37 onwards took the handles of
+cancelled ring entries while the old packets, each with a read error on its
+last beat, were still read. None of the new jobs showed the LLR read error
+in JOB_STATUS or in its entry, and all 36 jobs decoded to the expected
+results with group 5 in FAILED_GROUPS. The run took 103 s of CPU time.
+
+In ``fault_zc192/half_high`` groups 2 and 10 were forced at cycles 534 and
+535. Two sweeps failed, each aborting the started epochs (0 to 1 at cycle
+4,655 and 2 to 3 at cycle 12,187, with job 4 cancelled each time), and the
+five jobs then decoded to the expected results at half width with
+FAILED_GROUPS 0x404 (19.6 s of CPU time).
+
+In ``fault_zc192/half_low_after_spare`` group 15 was forced at cycle 503 and
+the abort entry at cycle 9,662 named epochs 0 and 1. After ABORT_ACK the host
+read FAILED_GROUPS 0x8000 at full width. Group 20 was forced at cycle 10,911,
+in the cycle the host took the first decoded result after the resubmission
+(job 0, epoch 2). Epochs 2 and 3 were aborted at cycle 20,952, job 4 came
+back cancelled both times, and epochs 4 to 6 committed with every job
+decoding to the expected results, with FAILED_GROUPS 0x108000 and the array
+at half width (28.9 s of CPU time in the run alone).
+
+In ``fault_array_failed/array_failed`` groups 3, 20 and 12 were forced at
+cycles 521 to 523. Three sweeps failed, with aborts of epochs 0 to 2, 3 to 5
+and 6 to 8, and after the third repair the array failed and all five
+resubmitted jobs completed with outcome 3 and the array-failed flag, with
+FAILED_GROUPS 0x101008 (12.1 s of CPU time).
+
+In ``reject_wait/wait`` the three rejected results were written to their
+result buffers from cycles 1,061, 1,062 and 1,063, right after the first
+job started. Their packets were read whole at cycles 4,342, 4,353 and 8,144,
+and their entries were written at cycles 4,362, 4,372 and 8,165, 4 cycles
+after each packet had passed into the core, between the entries of the
+decoded jobs around them. The read error on the last beat of the first long
+packet set neither the short-packet flag nor JOB_STATUS bit 21 (9.2 s of CPU
+time).
 
 In ``lane_fault_retx/retx_fault`` (``make test-lookaside-top-long``) the
 fault was forced 300 cycles after the first commit, epoch 1 was aborted with
@@ -1138,8 +1202,10 @@ in FAILED_GROUPS. ``make test-lookaside-top-long`` took 4 minutes 43 seconds to 
 for its 45 runs with the build kept. Every functional run passed, and both
 ``intake/stream`` points failed.
 
-Only a stuck node-processor result bit is forced at the top level of the
-lookaside variant, and no half-width or array-failed run is made there. A
+The lookaside top runs the repair through the spare, half width on both
+halves and the array-failed state, but only with faults on the
+node-processor result and shifter output nets, and no shifter tap, bank or
+check-state slot fault and no abort-acknowledge race is forced there. A
 RING_HEAD more than the ring size ahead, a ring resized while not empty, and
 DECERR responses are not tested.
 The ``SPEC_RULES`` parameter of ``sx_port_chk`` turns off the burst-form
