@@ -43,3 +43,13 @@ export MACRO_PLACE_HALO = 2 2
 # 18 cells next to the macros of sx_rate_recovery found no legal site
 # (DPL-0036).
 export DETAIL_PLACEMENT_ARGS = -max_displacement {200 200}
+
+# Store bank part, second attempt
+# Global placement is run without its routability and timing modes, because
+# the routability mode inflated the cells by 133 % and diverged, leaving
+# 8,532 cells on the macros. The standard cells fill about 2 % of the core,
+# so no inflation is needed to spread them.
+ifeq ($(SX_PNR_NICKNAME),sx_store_bank_part)
+export GPL_ROUTABILITY_DRIVEN = 0
+export GPL_TIMING_DRIVEN      = 0
+endif
