@@ -44,12 +44,15 @@ export MACRO_PLACE_HALO = 2 2
 # (DPL-0036).
 export DETAIL_PLACEMENT_ARGS = -max_displacement {200 200}
 
-# Store bank part, second attempt
-# Global placement is run without its routability and timing modes, because
-# the routability mode inflated the cells by 133 % and diverged, leaving
-# 8,532 cells on the macros. The standard cells fill about 2 % of the core,
-# so no inflation is needed to spread them.
+# Store bank part
+# Global placement runs without its routability and timing modes, because the
+# routability mode inflated the cells by 133 % and diverged, leaving 8,532
+# cells on the macros. The standard cells fill about 2 % of the core, so they
+# need no inflation to spread. The die is made larger than the shared setting
+# gives, because the part's 12,023 ports took 88 % of the pin slots of a die
+# at 35 % utilization.
 ifeq ($(SX_PNR_NICKNAME),sx_store_bank_part)
+export CORE_UTILIZATION       = 25
 export GPL_ROUTABILITY_DRIVEN = 0
 export GPL_TIMING_DRIVEN      = 0
 endif
