@@ -270,6 +270,41 @@ A part brings the ports of the repeated module out flat, with the same SDC
 as a unit. Logic that the unit shares between its copies is left out, and
 its signals arrive at ports with the SDC's input delay.
 
+A unit without a repeated part is laid out through a part that holds some of
+its own sub-modules, chosen from the module figures of ``make synth
+UNIT=<unit>`` to give 5,000 to 12,000 cells. The signals of the sub-modules it
+leaves out are ports of the part, so a path that crosses such a port is timed
+against the port budget of the SDC rather than against the register it meets
+in the unit. The unit figures below are those of ``make synth
+UNIT=sx_seq_top``, ``make synth UNIT=sx_crc_output`` and ``make synth
+UNIT=sx_job_front``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Largest modules (cells)
+   * - ``sx_layer_seq``
+     - 61,117
+     - ``sx_layer_rom`` 25,496, ``sx_seq_edges`` 15,965, ``sx_seq_write``
+       7,721, ``sx_bg_rom`` 6,954, ``sx_seq_issue`` 2,155, ``sx_seq_walk``
+       2,026
+   * - ``sx_crc_output``
+     - 60,616
+     - ``sx_out_gather`` 22,811, ``sx_out_pack`` 9,770, ``sx_out_sender``
+       8,148, ``sx_out_block`` 7,265, the send and done queues 3,838 and
+       3,676
+   * - ``sx_job_front``
+     - 71,134
+     - ``sx_front_queue`` 22,140 (19,207 of them its job records in flops),
+       ``sx_front_status`` 19,491, ``sx_front_calc`` 18,088,
+       ``sx_front_deliver`` 9,000
+
+The layer-order ROM and the gather are each larger than a part, and neither
+has a parameter that makes it smaller without changing its structure, so
+neither is laid out.
+
 .. list-table::
    :header-rows: 1
 
@@ -303,6 +338,29 @@ its signals arrive at ports with the SDC's input delay.
      - one ``sx_store_bank`` at the store's depth of 137, 400 lanes on 126
        ``fakeregfile_128x64`` macros
      - the scatter, the read select and the forward path between the banks
+   * - ``sx_seq_walk_part``
+     - ``sx_layer_seq``
+     - the layer walk (``sx_seq_walk``) and the base-graph ROM
+       (``sx_bg_rom``), a constant table in gates
+     - the layer-order ROM, whose order and layer ports are ports of the
+       part, the column read stream, the read and write issue and the code
+       block state machine. The base-graph ROM's edge port, which the column
+       read stream drives, is driven from ports.
+   * - ``sx_out_sender_part``
+     - ``sx_crc_output``
+     - the result and message sender (``sx_out_sender``, with its output
+       queue) and the payload buffer, two ``sx_ram_1r1w`` on 4
+       ``fakeregfile_128x64`` macros
+     - the gather, the packer, the code-block check, the readout issue, the
+       job, check, message and done queues, whose heads are ports, and the
+       error collection of every handle
+   * - ``sx_front_deliver_part``
+     - ``sx_job_front``
+     - the job delivery (``sx_front_deliver``), with its job table on 6
+       ``fakeregfile_128x64`` macros and the output registers of the four
+       consumers, brought out as packed arrays
+     - the registers, the job queue, the calculator, the dispatch and the
+       status table
 
 Results
 -------
@@ -1000,13 +1058,13 @@ flow (``time.log``).
      - 18,997 after synthesis
      - 126
      - not reached
-     - 106,046
+     - 106,046 and 148,469
      - not reached
      - not reached
      - not reached
-     - stopped at 50 min
-     - 1.5 GB up to global placement
-     - stopped in detailed placement
+     - stopped at 50 min and at 81 min
+     - 1.5 GB and 0.69 GB, up to detailed placement
+     - stopped twice in detailed placement
 
 ``sx_online_test`` has every net routed. The router needed five iterations
 (4,160, 617, 440, 2 and 0 violations) and 38 minutes, at a peak of 6.2 GB.
@@ -1049,8 +1107,24 @@ diverged (GPL-0998) after its routability mode had inflated the cells by
 133 %, and went back to its iteration 673 at an overflow of 0.194. It left
 8,532 of the standard cells on top of the macros. Detailed placement was
 still moving them after 21 minutes, when the run was stopped so that the
-node-processor group could start. This counts as the part's first attempt,
-and no second attempt has run.
+node-processor group could start. This counts as the part's first attempt.
+
+The second attempt (``make pnr PNR_UNIT=sx_store_bank_part PNR_CORES=3``)
+turned off the routability and timing modes of global placement
+(``GPL_ROUTABILITY_DRIVEN = 0``, ``GPL_TIMING_DRIVEN = 0``) and gave the part
+a die at 25 % utilization (387 µm, core 148,469 µm²), where its ports take
+75 % of the 16,080 pin slots. These settings sit in the part's own block of
+``syn/config.mk``. Global placement then converged at iteration 412 with an
+overflow of 0.098. The resizer found 5,361 slew and 200 capacitance
+violations and inserted 12,890 buffers in 4,870 nets, and after it 6,205 of
+the 61,320 instances stood on macros, because the macro placer spread the
+126 macros over the whole die. Detailed placement was stopped after
+25 minutes, 81 minutes into the flow at a peak of 0.69 GB, on a machine at a
+load of about 24, because routing could not have finished in the time left.
+With two attempts made, the part is listed in ``dv/known_issues.txt``. A
+manual macro placement in rows with channels for the cells
+(``MACRO_PLACEMENT_TCL``), or a part of one macro group with its scatter
+logic, is the next step.
 
 Intake and rate recovery
 ------------------------
