@@ -990,11 +990,12 @@ column, would remove both duplicates without a change in latency.
 Layout
 ~~~~~~
 
-Each layout ran alone with ``nice make pnr PNR_UNIT=<unit> PNR_CORES=4`` on
-the shared machine, which other builds kept at a load of 11 to 22. Cells
-are those of the routed design without fill, decap and tap cells, and the
-area is the cells' own area. Run time and peak memory are those of the whole
-flow (``time.log``).
+The layouts up to the node-processor group part ran alone with ``nice make
+pnr PNR_UNIT=<unit> PNR_CORES=4`` on the shared machine, which other builds
+kept at a load of 11 to 22. The later parts ran two at a time with
+``PNR_CORES=3``, at a load of 12 to 25. Cells are those of the routed design
+without fill, decap and tap cells, and the area is the cells' own area. Run
+time and peak memory are those of the whole flow (``time.log``).
 
 .. list-table::
    :header-rows: 1
@@ -1065,6 +1066,17 @@ flow (``time.log``).
      - stopped at 50 min and at 81 min
      - 1.5 GB and 0.69 GB, up to detailed placement
      - stopped twice in detailed placement
+   * - ``sx_seq_walk_part``
+     - 8,358
+     - 0
+     - 939
+     - 2,727
+     - 75.9 / 362.2
+     - 73.0 / 48.4
+     - 0
+     - 109 min
+     - 5.5 GB
+     - passed
 
 ``sx_online_test`` has every net routed. The router needed five iterations
 (4,160, 617, 440, 2 and 0 violations) and 38 minutes, at a peak of 6.2 GB.
@@ -1125,6 +1137,16 @@ With two attempts made, the part is listed in ``dv/known_issues.txt``. A
 manual macro placement in rows with channels for the cells
 (``MACRO_PLACEMENT_TCL``), or a part of one macro group with its scatter
 logic, is the next step.
+
+The layer walk part routed in eight iterations (6,497, 2,494, 2,381, 118, 6,
+1, 1 and 0 violations), which took 89 minutes at a peak of 5.6 GB with the
+machine at a load of about 24. Its worst setup path at WC and BC is the
+priority encode of the highest active row, from the input
+``active_rows[15]`` to the output ``order_rows[3]``, which has the 600 ps
+that the SDC leaves for a path through the part. In the unit this path runs
+from the code-block register to the layer-order ROM. Its worst hold path at
+BC stays inside the walk, from ``row_valid`` to ``closing``, and the one at
+WC runs from ``rst_n`` to ``row_en``.
 
 Intake and rate recovery
 ------------------------
