@@ -1144,7 +1144,8 @@ machine at a load of about 24. Its worst setup path at WC and BC is the
 priority encode of the highest active row, from the input
 ``active_rows[15]`` to the output ``order_rows[3]``, which has the 600 ps
 that the SDC leaves for a path through the part. In the unit this path runs
-from the code-block register to the layer-order ROM. Its worst hold path at
+from the code-block register through the order lookup of the layer-order ROM
+to its ``order_base`` register. Its worst hold path at
 BC stays inside the walk, from ``row_valid`` to ``closing``, and the one at
 WC runs from ``rst_n`` to ``row_en``.
 
