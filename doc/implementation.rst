@@ -361,6 +361,14 @@ neither is laid out.
        consumers, brought out as packed arrays
      - the registers, the job queue, the calculator, the dispatch and the
        status table
+   * - ``sx_front_calc_part``
+     - ``sx_job_front``
+     - the first three stages of the job calculator (``sx_front_calc_segment``,
+       ``sx_front_calc_split`` and ``sx_front_calc_lift``, with their
+       dividers and multipliers)
+     - the offset and cover stages, whose input (the work record after the
+       lifting stage) is a port, and every other module of the unit. The part
+       has not been laid out.
 
 Results
 -------
