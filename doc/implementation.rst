@@ -1085,6 +1085,17 @@ time and peak memory are those of the whole flow (``time.log``).
      - 109 min
      - 5.5 GB
      - passed
+   * - ``sx_out_sender_part``
+     - 9,564
+     - 4
+     - 1,293 and 1,124 of macros
+     - 6,526
+     - 114.2 / 378.1
+     - 20.0 / 7.0
+     - 0
+     - 45 min
+     - 4.6 GB
+     - passed
 
 ``sx_online_test`` has every net routed. The router needed five iterations
 (4,160, 617, 440, 2 and 0 violations) and 38 minutes, at a peak of 6.2 GB.
@@ -1156,6 +1167,15 @@ from the code-block register through the order lookup of the layer-order ROM
 to its ``order_base`` register. Its worst hold path at
 BC stays inside the walk, from ``row_valid`` to ``closing``, and the one at
 WC runs from ``rst_n`` to ``row_en``.
+
+The output sender part routed in five iterations (2,382, 335, 118, 6 and 0
+violations), which took 28 minutes at a peak of 4.7 GB. Its worst setup path
+at both corners runs from the head of the job queue (input ``job[78]``)
+through the sender to the output ``message_pop``, a path through the part
+with 600 ps of budget, which in the unit runs from the send queue to the
+message queue. Its worst hold paths end at the payload buffer macros, from
+the input ``payload_wdata[80]`` at WC and from the sender's ``read_beat``
+register at BC.
 
 Intake and rate recovery
 ------------------------
