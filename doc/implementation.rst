@@ -1177,6 +1177,14 @@ message queue. Its worst hold paths end at the payload buffer macros, from
 the input ``payload_wdata[80]`` at WC and from the sender's ``read_beat``
 register at BC.
 
+The job delivery part (9,048 cells and 6 macros after the flow's synthesis,
+core 8,737 µm²) was placed, clock-tree built and globally routed, with a
+worst setup slack of 1,303.6 ps at WC and a worst hold slack of 38.0 ps at
+BC, from the input ``record[32]`` into the job table macro, in the flow's
+global-route report. Its detailed routing had 3,756 violations after the
+first iteration when this section was written, so it has no row in the
+table. The job calculator part has not been laid out.
+
 Intake and rate recovery
 ------------------------
 
