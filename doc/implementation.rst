@@ -270,6 +270,41 @@ A part brings the ports of the repeated module out flat, with the same SDC
 as a unit. Logic that the unit shares between its copies is left out, and
 its signals arrive at ports with the SDC's input delay.
 
+A unit without a repeated part is laid out through a part that holds some of
+its own sub-modules, chosen from the module figures of ``make synth
+UNIT=<unit>`` to give 5,000 to 12,000 cells. The signals of the sub-modules it
+leaves out are ports of the part, so a path that crosses such a port is timed
+against the port budget of the SDC rather than against the register it meets
+in the unit. The unit figures below are those of ``make synth
+UNIT=sx_seq_top``, ``make synth UNIT=sx_crc_output`` and ``make synth
+UNIT=sx_job_front``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Largest modules (cells)
+   * - ``sx_layer_seq``
+     - 61,117
+     - ``sx_layer_rom`` 25,496, ``sx_seq_edges`` 15,965, ``sx_seq_write``
+       7,721, ``sx_bg_rom`` 6,954, ``sx_seq_issue`` 2,155, ``sx_seq_walk``
+       2,026
+   * - ``sx_crc_output``
+     - 60,616
+     - ``sx_out_gather`` 22,811, ``sx_out_pack`` 9,770, ``sx_out_sender``
+       8,148, ``sx_out_block`` 7,265, the send and done queues 3,838 and
+       3,676
+   * - ``sx_job_front``
+     - 71,134
+     - ``sx_front_queue`` 22,140 (19,207 of them its job records in flops),
+       ``sx_front_status`` 19,491, ``sx_front_calc`` 18,088,
+       ``sx_front_deliver`` 9,000
+
+The layer-order ROM and the gather are each larger than a part, and neither
+has a parameter that makes it smaller without changing its structure, so
+neither is laid out.
+
 .. list-table::
    :header-rows: 1
 
@@ -303,6 +338,37 @@ its signals arrive at ports with the SDC's input delay.
      - one ``sx_store_bank`` at the store's depth of 137, 400 lanes on 126
        ``fakeregfile_128x64`` macros
      - the scatter, the read select and the forward path between the banks
+   * - ``sx_seq_walk_part``
+     - ``sx_layer_seq``
+     - the layer walk (``sx_seq_walk``) and the base-graph ROM
+       (``sx_bg_rom``), a constant table in gates
+     - the layer-order ROM, whose order and layer ports are ports of the
+       part, the column read stream, the read and write issue and the code
+       block state machine. The base-graph ROM's edge port, which the column
+       read stream drives, is driven from ports.
+   * - ``sx_out_sender_part``
+     - ``sx_crc_output``
+     - the result and message sender (``sx_out_sender``, with its output
+       queue) and the payload buffer, two ``sx_ram_1r1w`` on 4
+       ``fakeregfile_128x64`` macros
+     - the gather, the packer, the code-block check, the readout issue, the
+       job, check, message and done queues, whose heads are ports, and the
+       error collection of every handle
+   * - ``sx_front_deliver_part``
+     - ``sx_job_front``
+     - the job delivery (``sx_front_deliver``), with its job table on 6
+       ``fakeregfile_128x64`` macros and the output registers of the four
+       consumers, brought out as packed arrays
+     - the registers, the job queue, the calculator, the dispatch and the
+       status table
+   * - ``sx_front_calc_part``
+     - ``sx_job_front``
+     - the first three stages of the job calculator (``sx_front_calc_segment``,
+       ``sx_front_calc_split`` and ``sx_front_calc_lift``, with their
+       dividers and multipliers)
+     - the offset and cover stages, whose input (the work record after the
+       lifting stage) is a port, and every other module of the unit. The part
+       has not been laid out.
 
 Results
 -------
@@ -958,11 +1024,12 @@ column, would remove both duplicates without a change in latency.
 Layout
 ~~~~~~
 
-Each layout ran alone with ``nice make pnr PNR_UNIT=<unit> PNR_CORES=4`` on
-the shared machine, which other builds kept at a load of 11 to 22. Cells
-are those of the routed design without fill, decap and tap cells, and the
-area is the cells' own area. Run time and peak memory are those of the whole
-flow (``time.log``).
+The layouts up to the node-processor group part ran alone with ``nice make
+pnr PNR_UNIT=<unit> PNR_CORES=4`` on the shared machine, which other builds
+kept at a load of 11 to 22. The later parts ran two at a time with
+``PNR_CORES=3``, at a load of 12 to 25. Cells are those of the routed design
+without fill, decap and tap cells, and the area is the cells' own area. Run
+time and peak memory are those of the whole flow (``time.log``).
 
 .. list-table::
    :header-rows: 1
@@ -1026,13 +1093,35 @@ flow (``time.log``).
      - 18,997 after synthesis
      - 126
      - not reached
-     - 106,046
+     - 106,046 and 148,469
      - not reached
      - not reached
      - not reached
-     - stopped at 50 min
-     - 1.5 GB up to global placement
-     - stopped in detailed placement
+     - stopped at 50 min and at 81 min
+     - 1.5 GB and 0.69 GB, up to detailed placement
+     - stopped twice in detailed placement
+   * - ``sx_seq_walk_part``
+     - 8,358
+     - 0
+     - 939
+     - 2,727
+     - 75.9 / 362.2
+     - 73.0 / 48.4
+     - 0
+     - 109 min
+     - 5.5 GB
+     - passed
+   * - ``sx_out_sender_part``
+     - 9,564
+     - 4
+     - 1,293 and 1,124 of macros
+     - 6,526
+     - 114.2 / 378.1
+     - 20.0 / 7.0
+     - 0
+     - 45 min
+     - 4.6 GB
+     - passed
 
 ``sx_online_test`` has every net routed. The router needed five iterations
 (4,160, 617, 440, 2 and 0 violations) and 38 minutes, at a peak of 6.2 GB.
@@ -1075,8 +1164,52 @@ diverged (GPL-0998) after its routability mode had inflated the cells by
 133 %, and went back to its iteration 673 at an overflow of 0.194. It left
 8,532 of the standard cells on top of the macros. Detailed placement was
 still moving them after 21 minutes, when the run was stopped so that the
-node-processor group could start. This counts as the part's first attempt,
-and no second attempt has run.
+node-processor group could start. This counts as the part's first attempt.
+
+The second attempt (``make pnr PNR_UNIT=sx_store_bank_part PNR_CORES=3``)
+turned off the routability and timing modes of global placement
+(``GPL_ROUTABILITY_DRIVEN = 0``, ``GPL_TIMING_DRIVEN = 0``) and gave the part
+a die at 25 % utilization (387 µm, core 148,469 µm²), where its ports take
+75 % of the 16,080 pin slots. These settings sit in the part's own block of
+``syn/config.mk``. Global placement then converged at iteration 412 with an
+overflow of 0.098. The resizer found 5,361 slew and 200 capacitance
+violations and inserted 12,890 buffers in 4,870 nets, and after it 6,205 of
+the 61,320 instances stood on macros, because the macro placer spread the
+126 macros over the whole die. Detailed placement was stopped after
+25 minutes, 81 minutes into the flow at a peak of 0.69 GB, on a machine at a
+load of about 24, because routing could not have finished in the time left.
+With two attempts made, the part is listed in ``dv/known_issues.txt``. A
+manual macro placement in rows with channels for the cells
+(``MACRO_PLACEMENT_TCL``), or a part of one macro group with its scatter
+logic, is the next step.
+
+The layer walk part routed in eight iterations (6,497, 2,494, 2,381, 118, 6,
+1, 1 and 0 violations), which took 89 minutes at a peak of 5.6 GB with the
+machine at a load of about 24. Its worst setup path at WC and BC is the
+priority encode of the highest active row, from the input
+``active_rows[15]`` to the output ``order_rows[3]``, which has the 600 ps
+that the SDC leaves for a path through the part. In the unit this path runs
+from the code-block register through the order lookup of the layer-order ROM
+to its ``order_base`` register. Its worst hold path at
+BC stays inside the walk, from ``row_valid`` to ``closing``, and the one at
+WC runs from ``rst_n`` to ``row_en``.
+
+The output sender part routed in five iterations (2,382, 335, 118, 6 and 0
+violations), which took 28 minutes at a peak of 4.7 GB. Its worst setup path
+at both corners runs from the head of the job queue (input ``job[78]``)
+through the sender to the output ``message_pop``, a path through the part
+with 600 ps of budget, which in the unit runs from the send queue to the
+message queue. Its worst hold paths end at the payload buffer macros, from
+the input ``payload_wdata[80]`` at WC and from the sender's ``read_beat``
+register at BC.
+
+The job delivery part (9,048 cells and 6 macros after the flow's synthesis,
+core 8,737 µm²) was placed, clock-tree built and globally routed, with a
+worst setup slack of 1,303.6 ps at WC and a worst hold slack of 38.0 ps at
+BC, from the input ``record[32]`` into the job table macro, in the flow's
+global-route report. Its detailed routing had 3,756 violations after the
+first iteration when this section was written, so it has no row in the
+table. The job calculator part has not been laid out.
 
 Intake and rate recovery
 ------------------------
