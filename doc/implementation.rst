@@ -1122,6 +1122,17 @@ time and peak memory are those of the whole flow (``time.log``).
      - 45 min
      - 4.6 GB
      - passed
+   * - ``sx_front_deliver_part``
+     - 12,777
+     - 6
+     - 1,709 and 1,685 of macros
+     - 8,737
+     - 1,342.3 / 1,562.5
+     - 46.5 / 51.6
+     - 0
+     - 47 min
+     - 5.7 GB
+     - passed
 
 ``sx_online_test`` has every net routed. The router needed five iterations
 (4,160, 617, 440, 2 and 0 violations) and 38 minutes, at a peak of 6.2 GB.
@@ -1203,13 +1214,11 @@ message queue. Its worst hold paths end at the payload buffer macros, from
 the input ``payload_wdata[80]`` at WC and from the sender's ``read_beat``
 register at BC.
 
-The job delivery part (9,048 cells and 6 macros after the flow's synthesis,
-core 8,737 µm²) was placed, clock-tree built and globally routed, with a
-worst setup slack of 1,303.6 ps at WC and a worst hold slack of 38.0 ps at
-BC, from the input ``record[32]`` into the job table macro, in the flow's
-global-route report. Its detailed routing had 3,756 violations after the
-first iteration when this section was written, so it has no row in the
-table. The job calculator part has not been laid out.
+The job delivery part routed in seven iterations, starting from 3,756
+violations, in 47 minutes at a peak of 5.7 GB, and meets timing at both
+corners with every net routed. Its worst setup path runs from a ``taken``
+register to the output ``taken_all``. The job calculator part
+(``sx_front_calc_part``, 6,872 cells in synthesis) has not been laid out.
 
 Intake and rate recovery
 ------------------------
