@@ -1,6 +1,6 @@
-// Lookaside glue layout part
+// Lookaside front layout part
 
-module sx_lookaside_part
+module sx_lookaside_front_part
   import sx_pkg::*;
 (
     input  logic clk,
@@ -75,23 +75,56 @@ module sx_lookaside_part
     input  logic                  core_pslverr,
     input  logic                  core_irq,
 
-    // Core LLR stream
-    output logic                 llr_tvalid,
-    input  logic                 llr_tready,
-    output logic [LLR_BUS_W-1:0] llr_tdata,
-    output logic                 llr_tlast,
+    // Jobs pushed to the DMA engines
+    output logic                  push_done,
+    output logic [AXI_ADDR_W-1:6] llr_addr,
+    output logic [       G_W-1:0] llr_g,
+    output logic [AXI_ADDR_W-1:5] res_addr,
+    output logic [          31:0] res_size,
+    output logic [HOST_TAG_W-1:0] res_tag,
+    input  logic                  llr_room,
+    input  logic                  res_room,
+    input  logic                  packet_done,
+    input  logic                  packet_error,
 
-    // Core result stream
-    input  logic                 res_tvalid,
-    output logic                 res_tready,
-    input  logic [RES_BUS_W-1:0] res_tdata,
-    input  logic                 res_tlast
+    // Completion ring
+    output logic [AXI_ADDR_W-1:5] cpl_base,
+    output logic [           3:0] cpl_log2,
+    output logic [          10:0] cpl_tail,
+    input  logic [          10:0] cpl_head,
+    input  logic                  cpl_written,
+    input  logic [           2:0] entry_landed,
+
+    // LLR reader read channels
+    input  logic [AXI_ADDR_W-1:0] llr_araddr,
+    input  logic [           7:0] llr_arlen,
+    input  logic                  llr_arvalid,
+    output logic                  llr_arready,
+    output logic [  AXI_ID_W-1:0] llr_rid,
+    output logic [AXI_DATA_W-1:0] llr_rdata,
+    output logic [           1:0] llr_rresp,
+    output logic                  llr_rlast,
+    output logic                  llr_rvalid,
+    input  logic                  llr_rready,
+
+    // Result writer write channels
+    input  logic [AXI_ADDR_W-1:0] res_awaddr,
+    input  logic [           7:0] res_awlen,
+    input  logic                  res_awvalid,
+    output logic                  res_awready,
+    input  logic [AXI_DATA_W-1:0] res_wdata,
+    input  logic [AXI_STRB_W-1:0] res_wstrb,
+    input  logic                  res_wlast,
+    input  logic                  res_wvalid,
+    output logic                  res_wready,
+    output logic [  AXI_ID_W-1:0] res_bid,
+    output logic [           1:0] res_bresp,
+    output logic                  res_bvalid,
+    input  logic                  res_bready
 );
 
   sx_apb_if apb ();
   sx_apb_if core_apb ();
-  sx_axis_if #(.DATA_W(LLR_BUS_W)) llr_in ();
-  sx_axis_if #(.DATA_W(RES_BUS_W)) res_out ();
   sx_axi_if #(
       .ADDR_W(AXI_ADDR_W),
       .DATA_W(AXI_DATA_W),
@@ -118,24 +151,8 @@ module sx_lookaside_part
   logic [          10:0]       ring_head;
   logic [          10:0]       ring_tail;
   logic                        desc_error;
-  logic [AXI_ADDR_W-1:5]       cpl_base;
-  logic [           3:0]       cpl_log2;
-  logic [          10:0]       cpl_tail;
-  logic [          10:0]       cpl_head;
-  logic                        cpl_written;
-  logic [           2:0]       entry_landed;
   logic                        push_valid;
   logic [           3:0][31:0] push_words;
-  logic                        push_done;
-  logic [AXI_ADDR_W-1:6]       llr_addr;
-  logic [       G_W-1:0]       llr_g;
-  logic [AXI_ADDR_W-1:5]       res_addr;
-  logic [          31:0]       res_size;
-  logic [HOST_TAG_W-1:0]       res_tag;
-  logic                        llr_room;
-  logic                        res_room;
-  logic                        packet_done;
-  logic                        packet_error;
 
   // Register bus
   assign apb.paddr        = apb_paddr;
@@ -195,14 +212,6 @@ module sx_lookaside_part
   assign core_apb.prdata  = core_prdata;
   assign core_apb.pready  = core_pready;
   assign core_apb.pslverr = core_pslverr;
-  assign llr_tvalid       = llr_in.tvalid;
-  assign llr_in.tready    = llr_tready;
-  assign llr_tdata        = llr_in.tdata;
-  assign llr_tlast        = llr_in.tlast;
-  assign res_out.tvalid   = res_tvalid;
-  assign res_tready       = res_out.tready;
-  assign res_out.tdata    = res_tdata;
-  assign res_out.tlast    = res_tlast;
 
   // Lookaside registers and job push
   sx_front_ring_regs u_ring_regs (
@@ -252,40 +261,64 @@ module sx_lookaside_part
       .res_room  (res_room)
   );
 
-  // LLR reader
-  sx_intake_dma u_llr_dma (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .job_valid   (push_done),
-      .job_ready   (llr_room),
-      .job_addr    (llr_addr),
-      .job_g       (llr_g),
-      .host        (host_llr.manager),
-      .llr_out     (llr_in.source),
-      .packet_done (packet_done),
-      .packet_error(packet_error)
-  );
+  // LLR reader side, with the constants the reader drives on its write channels
+  assign host_llr.arid    = '0;
+  assign host_llr.araddr  = llr_araddr;
+  assign host_llr.arlen   = llr_arlen;
+  assign host_llr.arsize  = 3'd6;
+  assign host_llr.arburst = 2'b01;
+  assign host_llr.arcache = 4'b0011;
+  assign host_llr.arprot  = 3'b000;
+  assign host_llr.arvalid = llr_arvalid;
+  assign llr_arready      = host_llr.arready;
+  assign llr_rid          = host_llr.rid;
+  assign llr_rdata        = host_llr.rdata;
+  assign llr_rresp        = host_llr.rresp;
+  assign llr_rlast        = host_llr.rlast;
+  assign llr_rvalid       = host_llr.rvalid;
+  assign host_llr.rready  = llr_rready;
+  assign host_llr.awid    = '0;
+  assign host_llr.awaddr  = '0;
+  assign host_llr.awlen   = '0;
+  assign host_llr.awsize  = '0;
+  assign host_llr.awburst = '0;
+  assign host_llr.awcache = '0;
+  assign host_llr.awprot  = '0;
+  assign host_llr.awvalid = 1'b0;
+  assign host_llr.wdata   = '0;
+  assign host_llr.wstrb   = '0;
+  assign host_llr.wlast   = 1'b0;
+  assign host_llr.wvalid  = 1'b0;
+  assign host_llr.bready  = 1'b0;
 
-  // Result and completion writer
-  sx_out_dma u_res_dma (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .job_valid   (push_done),
-      .job_ready   (res_room),
-      .job_addr    (res_addr),
-      .job_size    (res_size),
-      .job_tag     (res_tag),
-      .packet_done (packet_done),
-      .packet_error(packet_error),
-      .res_in      (res_out.sink),
-      .cpl_base    (cpl_base),
-      .cpl_log2    (cpl_log2),
-      .cpl_tail    (cpl_tail),
-      .cpl_head    (cpl_head),
-      .cpl_written (cpl_written),
-      .entry_landed(entry_landed),
-      .host        (host_res.manager)
-  );
+  // Result writer side, with the constants the writer drives on its read channels
+  assign host_res.awid    = '0;
+  assign host_res.awaddr  = res_awaddr;
+  assign host_res.awlen   = res_awlen;
+  assign host_res.awsize  = 3'd6;
+  assign host_res.awburst = 2'b01;
+  assign host_res.awcache = 4'b0011;
+  assign host_res.awprot  = 3'b000;
+  assign host_res.awvalid = res_awvalid;
+  assign res_awready      = host_res.awready;
+  assign host_res.wdata   = res_wdata;
+  assign host_res.wstrb   = res_wstrb;
+  assign host_res.wlast   = res_wlast;
+  assign host_res.wvalid  = res_wvalid;
+  assign res_wready       = host_res.wready;
+  assign res_bid          = host_res.bid;
+  assign res_bresp        = host_res.bresp;
+  assign res_bvalid       = host_res.bvalid;
+  assign host_res.bready  = res_bready;
+  assign host_res.arid    = '0;
+  assign host_res.araddr  = '0;
+  assign host_res.arlen   = '0;
+  assign host_res.arsize  = '0;
+  assign host_res.arburst = '0;
+  assign host_res.arcache = '0;
+  assign host_res.arprot  = '0;
+  assign host_res.arvalid = 1'b0;
+  assign host_res.rready  = 1'b0;
 
   // Host manager arbiter
   sx_host_arbiter u_host_arbiter (
