@@ -303,6 +303,132 @@ its signals arrive at ports with the SDC's input delay.
      - one ``sx_store_bank`` at the store's depth of 137, 400 lanes on 126
        ``fakeregfile_128x64`` macros
      - the scatter, the read select and the forward path between the banks
+   * - ``sx_llr_intake_part``
+     - ``sx_llr_intake`` (8 bit planes)
+     - the whole ``sx_llr_intake``, splitter, job and beat FIFOs and chunk
+       control included, with one bit of every LLR. Of the chunk store, the
+       tail store, the lane rotates and the row gather it holds one of the
+       eight bit planes, which repeat bit for bit.
+     - the other seven bit planes, which are tied to zero at the stream
+       input so that synthesis removes them, and the map of -128 to -127,
+       which needs all eight bits
+   * - ``sx_raterec_setup``
+     - the job setup of ``sx_rate_recovery``
+     - ``sx_raterec_setup``, laid out as it is
+     - the row walk and the accumulation (``sx_raterec_accum``, which holds
+       147,142 of the unit's 167,192 cells)
+   * - ``sx_harq_plan_part``
+     - the planner of ``sx_harq_combiner``
+     - ``sx_harq_plan``, with its plan table of two entries brought out flat
+     - the context table, the soft-buffer DMA, the combine pass and the
+       column staging, whose signals are ports
+   * - ``sx_lookaside_front_part``
+     - the lookaside glue without the DMA engines
+     - ``sx_front_ring_regs``, ``sx_front_ring`` and ``sx_host_arbiter``,
+       connected as in ``sx_ldpc_lookaside``
+     - the core, ``sx_intake_dma`` and ``sx_out_dma``, whose signals are
+       ports. The constants that the two DMA engines drive on the channels
+       they do not use are tied in the part, as synthesis of the top
+       propagates them.
+   * - ``sx_intake_dma_part``
+     - ``sx_intake_dma``
+     - ``sx_intake_dma`` with a job queue of 8 entries (``JOB_DEPTH``)
+       instead of 32, and its 16 ``fakeregfile_128x64`` macros
+     - 24 job-queue entries, and the write channels, on which the reader
+       drives constants
+
+A bit-plane part is possible where a unit only moves, stores and selects
+LLRs, because every bit of an LLR then takes the same path. A unit that adds
+LLRs with saturation has no such part.
+
+The figures below, from ``make synth UNIT=<unit>`` (and ``make synth
+UNIT=sx_ldpc_lookaside SYN_BLACKBOX=sx_ldpc_core`` for the lookaside glue),
+show where the cells of the units behind these parts lie.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Module
+     - Cells
+     - Macros
+     - Part
+   * - ``sx_llr_intake`` (105,463 cells)
+     - ``sx_intake_chunks``
+     - 95,385
+     - 0
+     - ``sx_llr_intake_part``, with the rest of the unit
+   * - ``sx_rate_recovery`` (167,192 cells)
+     - ``sx_raterec_accum``
+     - 147,142
+     - 64
+     - none
+   * -
+     - ``sx_raterec_setup``
+     - 4,541
+     - 0
+     - ``sx_raterec_setup``
+   * - ``sx_harq_combiner`` (184,129 cells)
+     - ``sx_harq_stage``
+     - 74,547
+     - 0
+     - ``sx_harq_stage_part``
+   * -
+     - ``sx_harq_pass``
+     - 44,737
+     - 0
+     - none
+   * -
+     - ``sx_harq_ctx``
+     - 31,741
+     - 12
+     - none
+   * -
+     - ``sx_sb_dma``
+     - 20,023
+     - 24
+     - none
+   * -
+     - ``sx_harq_plan``
+     - 13,074
+     - 0
+     - ``sx_harq_plan_part``
+   * - lookaside glue (83,138 cells)
+     - ``sx_out_dma``
+     - 44,241
+     - 9
+     - none
+   * -
+     - ``sx_intake_dma``
+     - 22,442
+     - 16
+     - ``sx_intake_dma_part``
+   * -
+     - ``sx_front_ring``
+     - 11,607
+     - 0
+     - ``sx_lookaside_front_part``
+   * -
+     - ``sx_host_arbiter``
+     - 2,765
+     - 0
+     - ``sx_lookaside_front_part``
+   * -
+     - ``sx_front_ring_regs``
+     - 2,082
+     - 0
+     - ``sx_lookaside_front_part``
+
+The accumulation of ``sx_rate_recovery`` is one module with no parameter,
+and its two accumulation ports share the valid flags, the flops of rank
+word zero and the combiner read. With its tail port tied off it still
+synthesizes to 90,412 cells (``syn/synth.py unit``, flattened, on a wrapper
+that was not kept). The combine pass of ``sx_harq_combiner`` adds with
+saturation too, and has no repeated sub-module. Neither has a part that fits
+the memory of a shared machine without a change of RTL. The context table,
+the soft-buffer DMA and ``sx_out_dma`` hold 20,023 to 44,241 cells each,
+more than a part of 5,000 to 16,000 cells, and have not been laid out (see
+``dv/known_issues.txt``).
 
 Results
 -------
