@@ -1058,11 +1058,13 @@ column, would remove both duplicates without a change in latency.
 Layout
 ~~~~~~
 
-Each layout ran alone with ``nice make pnr PNR_UNIT=<unit> PNR_CORES=4`` on
-the shared machine, which other builds kept at a load of 11 to 22. Cells
-are those of the routed design without fill, decap and tap cells, and the
-area is the cells' own area. Run time and peak memory are those of the whole
-flow (``time.log``).
+Each layout up to ``sx_store_bank_part`` in the table ran alone with ``nice
+make pnr PNR_UNIT=<unit> PNR_CORES=4`` on the shared machine, which other
+builds kept at a load of 11 to 22. The parts of the intake, rate recovery,
+HARQ combiner and lookaside glue ran with ``PNR_CORES=3``, two at a time,
+beside other layouts, at a load of about 27. Cells are those of the routed
+design without fill, decap and tap cells, and the area is the cells' own
+area. Run time and peak memory are those of the whole flow (``time.log``).
 
 .. list-table::
    :header-rows: 1
@@ -1133,6 +1135,28 @@ flow (``time.log``).
      - stopped at 50 min
      - 1.5 GB up to global placement
      - stopped in detailed placement
+   * - ``sx_raterec_setup``
+     - 5,023
+     - 0
+     - 758
+     - 1,970
+     - 1,426.9 / 1,630.5
+     - 55.1 / 26.6
+     - 0
+     - 28 min
+     - 4.9 GB
+     - passed
+   * - ``sx_lookaside_front_part``
+     - 14,485 after synthesis
+     - 0
+     - not reached
+     - 5,437
+     - -2.14 / not reported, after global routing
+     - not reported
+     - not reached
+     - 70 min
+     - 5.1 GB
+     - killed in detailed routing
 
 ``sx_online_test`` has every net routed. The router needed five iterations
 (4,160, 617, 440, 2 and 0 violations) and 38 minutes, at a peak of 6.2 GB.
