@@ -1157,6 +1157,37 @@ area. Run time and peak memory are those of the whole flow (``time.log``).
      - 70 min
      - 5.1 GB
      - killed in detailed routing
+   * - ``sx_llr_intake_part``
+     - 21,268 after synthesis
+     - 0
+     - not reached
+     - 7,479
+     - 394.5 / not reported, after global routing
+     - not reported
+     - not reached
+     - more than 2 h 20 min
+     - not reached
+     - not finished, in detailed routing
+   * - ``sx_harq_plan_part``
+     - 12,993 after synthesis
+     - 0
+     - not reached
+     - 5,818
+     - 201.8 / not reported, after global routing
+     - not reported
+     - not reached
+     - more than 26 min
+     - not reached
+     - not finished, in detailed routing
+
+The lookaside front part was killed by the kernel's out-of-memory handler in
+the first optimization iteration of detailed routing, while the machine as a
+whole was short of memory. Its worst path after global routing runs from
+``apb_paddr`` through the address decode of the pass-through to the core in
+``sx_front_ring_regs`` to ``core_pwdata``, a path from port to port with 600
+ps of the port budget. The intake part and the HARQ planner part were still
+in detailed routing when these figures were written (see
+``dv/known_issues.txt``).
 
 ``sx_online_test`` has every net routed. The router needed five iterations
 (4,160, 617, 440, 2 and 0 violations) and 38 minutes, at a peak of 6.2 GB.
@@ -1636,13 +1667,19 @@ Not run
 
 These checks of the layout were not run or have no result:
 
-- Only ``sx_online_test``, the node-processor lane and the shift group part
-  have passed ``make pnr``. The node-processor group part and the store bank part have not
-  finished (see Layout above). No other unit has been laid out, whole, at a
-  reduced size or through a part: ``sx_layer_seq``, ``sx_crc_output``,
-  ``sx_llr_intake``, ``sx_job_front``, ``sx_rate_recovery`` and
-  ``sx_harq_combiner``. For them, and for the array and the store, routing
-  completion, router DRC and slack on a layout have not been measured.
+- Only ``sx_online_test``, the node-processor lane, the shift group part
+  and the job setup of ``sx_rate_recovery`` have passed ``make pnr``. The
+  node-processor group part, the store bank part, the intake part, the HARQ
+  planner part and the lookaside front part have not finished (see Layout
+  above). No other unit has been laid out, whole, at a reduced size or
+  through a part: ``sx_layer_seq``, ``sx_crc_output`` and ``sx_job_front``.
+  For them, and for the array and the store, routing completion, router DRC
+  and slack on a layout have not been measured.
+- The accumulation of ``sx_rate_recovery``, the combine pass, context
+  table, soft-buffer DMA and column staging of ``sx_harq_combiner``, and
+  ``sx_intake_dma`` and ``sx_out_dma`` of the lookaside glue have not been
+  laid out (see Layout parts). The part of the column staging and the part
+  of ``sx_intake_dma`` are written but have not run.
 - A layout part times the signals it shares with the rest of its unit at
   ports, with the SDC's port budget. The paths between the copies of a part,
   and to the logic that the part leaves out, have not been timed on a
