@@ -1166,7 +1166,7 @@ area. Run time and peak memory are those of the whole flow (``time.log``).
      - not reported
      - not reached
      - more than 2 h 20 min
-     - not reached
+     - 7.2 GB so far
      - not finished, in detailed routing
    * - ``sx_harq_plan_part``
      - 12,993 after synthesis
@@ -1177,7 +1177,7 @@ area. Run time and peak memory are those of the whole flow (``time.log``).
      - not reported
      - not reached
      - more than 26 min
-     - not reached
+     - 4.3 GB so far
      - not finished, in detailed routing
 
 The lookaside front part was killed by the kernel's out-of-memory handler in
