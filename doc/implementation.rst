@@ -369,6 +369,132 @@ neither is laid out.
      - the offset and cover stages, whose input (the work record after the
        lifting stage) is a port, and every other module of the unit. The part
        has not been laid out.
+   * - ``sx_llr_intake_part``
+     - ``sx_llr_intake`` (8 bit planes)
+     - the whole ``sx_llr_intake``, splitter, job and beat FIFOs and chunk
+       control included, with one bit of every LLR. Of the chunk store, the
+       tail store, the lane rotates and the row gather it holds one of the
+       eight bit planes, which repeat bit for bit.
+     - the other seven bit planes, which are tied to zero at the stream
+       input so that synthesis removes them, and the map of -128 to -127,
+       which needs all eight bits
+   * - ``sx_raterec_setup``
+     - the job setup of ``sx_rate_recovery``
+     - ``sx_raterec_setup``, laid out as it is
+     - the row walk and the accumulation (``sx_raterec_accum``, which holds
+       147,142 of the unit's 167,192 cells)
+   * - ``sx_harq_plan_part``
+     - the planner of ``sx_harq_combiner``
+     - ``sx_harq_plan``, with its plan table of two entries brought out flat
+     - the context table, the soft-buffer DMA, the combine pass and the
+       column staging, whose signals are ports
+   * - ``sx_lookaside_front_part``
+     - the lookaside glue without the DMA engines
+     - ``sx_front_ring_regs``, ``sx_front_ring`` and ``sx_host_arbiter``,
+       connected as in ``sx_ldpc_lookaside``
+     - the core, ``sx_intake_dma`` and ``sx_out_dma``, whose signals are
+       ports. The constants that the two DMA engines drive on the channels
+       they do not use are tied in the part, as synthesis of the top
+       propagates them.
+   * - ``sx_intake_dma_part``
+     - ``sx_intake_dma``
+     - ``sx_intake_dma`` with a job queue of 8 entries (``JOB_DEPTH``)
+       instead of 32, and its 16 ``fakeregfile_128x64`` macros
+     - 24 job-queue entries, and the write channels, on which the reader
+       drives constants
+
+A bit-plane part is possible where a unit only moves, stores and selects
+LLRs, because every bit of an LLR then takes the same path. A unit that adds
+LLRs with saturation has no such part.
+
+The figures below, from ``make synth UNIT=<unit>`` (and ``make synth
+UNIT=sx_ldpc_lookaside SYN_BLACKBOX=sx_ldpc_core`` for the lookaside glue),
+show where the cells of the units behind these parts lie.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Module
+     - Cells
+     - Macros
+     - Part
+   * - ``sx_llr_intake`` (105,463 cells)
+     - ``sx_intake_chunks``
+     - 95,385
+     - 0
+     - ``sx_llr_intake_part``, with the rest of the unit
+   * - ``sx_rate_recovery`` (167,192 cells)
+     - ``sx_raterec_accum``
+     - 147,142
+     - 64
+     - none
+   * -
+     - ``sx_raterec_setup``
+     - 4,541
+     - 0
+     - ``sx_raterec_setup``
+   * - ``sx_harq_combiner`` (184,129 cells)
+     - ``sx_harq_stage``
+     - 74,547
+     - 0
+     - ``sx_harq_stage_part``
+   * -
+     - ``sx_harq_pass``
+     - 44,737
+     - 0
+     - none
+   * -
+     - ``sx_harq_ctx``
+     - 31,741
+     - 12
+     - none
+   * -
+     - ``sx_sb_dma``
+     - 20,023
+     - 24
+     - none
+   * -
+     - ``sx_harq_plan``
+     - 13,074
+     - 0
+     - ``sx_harq_plan_part``
+   * - lookaside glue (83,138 cells)
+     - ``sx_out_dma``
+     - 44,241
+     - 9
+     - none
+   * -
+     - ``sx_intake_dma``
+     - 22,442
+     - 16
+     - ``sx_intake_dma_part``
+   * -
+     - ``sx_front_ring``
+     - 11,607
+     - 0
+     - ``sx_lookaside_front_part``
+   * -
+     - ``sx_host_arbiter``
+     - 2,765
+     - 0
+     - ``sx_lookaside_front_part``
+   * -
+     - ``sx_front_ring_regs``
+     - 2,082
+     - 0
+     - ``sx_lookaside_front_part``
+
+The accumulation of ``sx_rate_recovery`` is one module with no parameter,
+and its two accumulation ports share the valid flags, the flops of rank
+word zero and the combiner read. With its tail port tied off it still
+synthesizes to 90,412 cells (``syn/synth.py unit``, flattened, on a wrapper
+that was not kept). The combine pass of ``sx_harq_combiner`` adds with
+saturation too, and has no repeated sub-module. Neither has a part that fits
+the memory of a shared machine without a change of RTL. The context table,
+the soft-buffer DMA and ``sx_out_dma`` hold 20,023 to 44,241 cells each,
+more than a part of 5,000 to 16,000 cells, and have not been laid out (see
+``dv/known_issues.txt``).
 
 Results
 -------
@@ -1027,9 +1153,10 @@ Layout
 The layouts up to the node-processor group part ran alone with ``nice make
 pnr PNR_UNIT=<unit> PNR_CORES=4`` on the shared machine, which other builds
 kept at a load of 11 to 22. The later parts ran two at a time with
-``PNR_CORES=3``, at a load of 12 to 25. Cells are those of the routed design
-without fill, decap and tap cells, and the area is the cells' own area. Run
-time and peak memory are those of the whole flow (``time.log``).
+``PNR_CORES=3``, beside other layouts, at a load of 12 to 28. Cells are those
+of the routed design without fill, decap and tap cells, and the area is the
+cells' own area. Run time and peak memory are those of the whole flow
+(``time.log``).
 
 .. list-table::
    :header-rows: 1
@@ -1133,6 +1260,60 @@ time and peak memory are those of the whole flow (``time.log``).
      - 47 min
      - 5.7 GB
      - passed
+   * - ``sx_raterec_setup``
+     - 5,023
+     - 0
+     - 758
+     - 1,970
+     - 1,426.9 / 1,630.5
+     - 55.1 / 26.6
+     - 0
+     - 28 min
+     - 4.9 GB
+     - passed
+   * - ``sx_lookaside_front_part``
+     - 14,485 after synthesis
+     - 0
+     - not reached
+     - 5,437
+     - -2.14 / not reported, after global routing
+     - not reported
+     - not reached
+     - 70 min
+     - 5.1 GB
+     - killed in detailed routing
+   * - ``sx_llr_intake_part``
+     - 21,268 after synthesis
+     - 0
+     - not reached
+     - 7,479
+     - 394.5 / not reported, after global routing
+     - not reported
+     - not reached
+     - 2 h 32 min
+     - 7.6 GB
+     - killed in detailed routing
+   * - ``sx_harq_plan_part``
+     - 14,599
+     - 0
+     - 2,248
+     - 5,818
+     - 246.1 / 438.4
+     - 30.7 / 47.3
+     - 0
+     - 51 min
+     - 5.8 GB
+     - passed
+
+The lookaside front part was killed by the kernel's out-of-memory handler in
+the first optimization iteration of detailed routing, while the machine as a
+whole was short of memory. Its worst path after global routing runs from
+``apb_paddr`` through the address decode of the pass-through to the core in
+``sx_front_ring_regs`` to ``core_pwdata``, a path from port to port with 600
+ps of the port budget. The intake part was killed the same way in the third
+optimization iteration of detailed routing, with 295 violations left at 90 %
+of it, after 2 h 32 min at a peak of 7.6 GB, and was not resumed. The HARQ
+planner part and the rate recovery's job setup pass with every net routed.
 
 ``sx_online_test`` has every net routed. The router needed five iterations
 (4,160, 617, 440, 2 and 0 violations) and 38 minutes, at a peak of 6.2 GB.
@@ -1654,13 +1835,18 @@ Not run
 
 These checks of the layout were not run or have no result:
 
-- Only ``sx_online_test``, the node-processor lane and the shift group part
-  have passed ``make pnr``. The node-processor group part and the store bank part have not
-  finished (see Layout above). No other unit has been laid out, whole, at a
-  reduced size or through a part: ``sx_layer_seq``, ``sx_crc_output``,
-  ``sx_llr_intake``, ``sx_job_front``, ``sx_rate_recovery`` and
-  ``sx_harq_combiner``. For them, and for the array and the store, routing
-  completion, router DRC and slack on a layout have not been measured.
+- Eight layouts pass ``make pnr``: ``sx_online_test``, the node-processor
+  lane, the shift group part, the layer walk part, the output sender part,
+  the job delivery part, the job setup of ``sx_rate_recovery`` and the HARQ
+  planner part. The node-processor group part, the store bank part, the
+  intake part and the lookaside front part have not finished (see Layout
+  above). For the array, the store and the intake, routing completion,
+  router DRC and slack on a layout have not been measured.
+- The accumulation of ``sx_rate_recovery``, the combine pass, context
+  table, soft-buffer DMA and column staging of ``sx_harq_combiner``, and
+  ``sx_intake_dma`` and ``sx_out_dma`` of the lookaside glue have not been
+  laid out (see Layout parts). The part of the column staging and the part
+  of ``sx_intake_dma`` are written but have not run.
 - A layout part times the signals it shares with the rest of its unit at
   ports, with the SDC's port budget. The paths between the copies of a part,
   and to the logic that the part leaves out, have not been timed on a
