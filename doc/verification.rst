@@ -474,79 +474,6 @@ parameter, and it is proved at depths 1 to 4.
 A proof in prove mode (PDR or k-induction) holds for traces of any length,
 and for k-induction the depth column gives the induction length. A bounded
 proof holds for every trace from reset up to the depth given.
-Coverage
---------
-
-``make coverage`` measures the line and branch coverage of the shipped RTL
-and counts the cover points of the test plan over the top-level and unit runs
-of ``make test``. Run it after ``make test`` in the same build folder. It does
-not run any test itself.
-
-The top-level testbenches of ``make test-top``, ``make test-faults`` and
-``make test-lookaside-top`` are built with ``--coverage-line`` and
-``--coverage-user`` (no toggle coverage), and every run writes its own file
-to ``build/coverage/data/TARGET/``. ``dv/tb/run_cases.py`` lists the files
-that the runs must leave in ``expected.txt`` beside them. A run that is meant
-to fail (``expect_fail``) is not listed, because a run stopped by ``$fatal``
-writes no file, and its file is merged when it exists. ``make test`` deletes
-the coverage files of an earlier run when it starts.
-
-The per-lane files of the datapath are left out of the line coverage of the
-top-level builds, because their loops over the lanes count every lane in
-every cycle and made up most of the cost of instrumentation. Their lines and
-branches are measured in their own unit benches instead.
-
-.. list-table::
-   :header-rows: 1
-
-   * - File
-     - Measured in
-   * - ``rtl/shift/sx_shift_network.sv``
-     - ``make test-shift``
-   * - ``rtl/shift/sx_shift_slice.sv``
-     - ``make test-shift``
-   * - ``rtl/np/sx_np_lane.sv``
-     - ``make test-np``
-
-``dv/coverage/top_coverage_off.vlt`` turns coverage off for these files with
-``coverage_off -file``, so the RTL carries no pragma, and the cover points
-of the top-level builds are not affected. The unit benches are built with
-``--coverage-line`` and each run writes one file, listed in ``expected.txt``
-like the top-level runs. ``make coverage`` keeps only the points of the files
-of ``top_coverage_off.vlt`` from the unit runs (in
-``build/coverage/unit_kept``), so every other file is measured over the
-top-level runs alone. It fails when a unit run's file holds no such point,
-and when a file left out of the top-level builds has no point in the merged
-data. Other unit benches and the mutant copies are built without
-instrumentation. Set ``COVERAGE=0`` to build the top-level testbenches and
-the two unit benches without it, and delete ``build/tb/top`` and
-``build/la_tb`` when you change the setting or ``top_coverage_off.vlt``,
-because a kept top-level build does not record how it was built.
-
-``make coverage`` merges the files with ``verilator_coverage --write``,
-writes the lcov form with ``--write-info`` and reads both. A line is a
-``DA`` record of the lcov file and a branch is a ``BRDA`` record. Verilator
-5.052 writes a ``BRDA`` record for every coverage point on a source line that
-holds more than one point, which covers both arms of an ``if``, both arms of a
-conditional operator and the arms of a ``case`` written on one line. A line
-is hit when any instance of its module reached it in either top, or in its
-unit bench for the three files above. Verilator keeps a branch point for
-every instance, so a branch is counted once per instance of its module in
-each top or unit bench, and it is hit only where that instance took it.
-Lines and branches are counted per unit (the folder under ``rtl/``) and in
-total, over the files of ``rtl/sx_ldpc_inline.f`` and
-``rtl/sx_ldpc_lookaside.f``. A file that neither top instantiates, such as a
-unit-test wrapper, a package or an interface, has no coverage point and is
-listed at the end of the report.
-
-The target fails when a unit or the total is below 90 % of its lines or of
-its branches, when a listed coverage file is missing, when the tool fails,
-when a line of a run's file or of the merged files cannot be parsed, when a file in the data is
-neither shipped RTL nor excluded, when an exclusion matches no coverage point,
-and when a cover point was never hit. Each of these is a case line in
-``build/coverage/results/coverage.txt``, closed by ``scripts/test_summary.py``
-as for ``make test``, so a miss listed in ``dv/known_issues.txt`` is shown
-but does not fail the target.
 
 .. list-table::
    :header-rows: 1
@@ -835,6 +762,84 @@ runs on the whole unit and counts every epoch at once.
 The equivalence proof of mutant row 19, ``make proof-store-read-bank``, is
 a miter of the LLR store and runs with the mutant table, not in ``make
 formal`` (see the mutant document).
+
+Coverage
+--------
+
+``make coverage`` measures the line and branch coverage of the shipped RTL
+and counts the cover points of the test plan over the top-level and unit runs
+of ``make test``. Run it after ``make test`` in the same build folder. It does
+not run any test itself.
+
+The top-level testbenches of ``make test-top``, ``make test-faults`` and
+``make test-lookaside-top`` are built with ``--coverage-line`` and
+``--coverage-user`` (no toggle coverage), and every run writes its own file
+to ``build/coverage/data/TARGET/``. ``dv/tb/run_cases.py`` lists the files
+that the runs must leave in ``expected.txt`` beside them. A run that is meant
+to fail (``expect_fail``) is not listed, because a run stopped by ``$fatal``
+writes no file, and its file is merged when it exists. ``make test`` deletes
+the coverage files of an earlier run when it starts.
+
+The per-lane files of the datapath are left out of the line coverage of the
+top-level builds, because their loops over the lanes count every lane in
+every cycle and made up most of the cost of instrumentation. Their lines and
+branches are measured in their own unit benches instead.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Measured in
+   * - ``rtl/shift/sx_shift_network.sv``
+     - ``make test-shift``
+   * - ``rtl/shift/sx_shift_slice.sv``
+     - ``make test-shift``
+   * - ``rtl/np/sx_np_lane.sv``
+     - ``make test-np``
+
+``dv/coverage/top_coverage_off.vlt`` turns coverage off for these files with
+``coverage_off -file``, so the RTL carries no pragma, and the cover points
+of the top-level builds are not affected. The unit benches are built with
+``--coverage-line`` and each run writes one file, listed in ``expected.txt``
+like the top-level runs. ``make coverage`` keeps only the points of the files
+of ``top_coverage_off.vlt`` from the unit runs (in
+``build/coverage/unit_kept``), so every other file is measured over the
+top-level runs alone. It fails when a unit run's file holds no such point,
+and when a file left out of the top-level builds has no point in the merged
+data. Other unit benches and the mutant copies are built without
+instrumentation. Set ``COVERAGE=0`` to build the top-level testbenches and
+the two unit benches without it, and delete ``build/tb/top`` and
+``build/la_tb`` when you change the setting or ``top_coverage_off.vlt``,
+because a kept top-level build does not record how it was built.
+
+``make coverage`` merges the files with ``verilator_coverage --write``,
+writes the lcov form with ``--write-info`` and reads both. A line is a
+``DA`` record of the lcov file and a branch is a ``BRDA`` record. Verilator
+5.052 writes a ``BRDA`` record for every coverage point on a source line that
+holds more than one point, which covers both arms of an ``if``, both arms of a
+conditional operator and the arms of a ``case`` written on one line. A line
+is hit when any instance of its module reached it in either top, or in its
+unit bench for the three files above. Verilator keeps a branch point for
+every instance, so a branch is counted once per instance of its module in
+each top or unit bench, and it is hit only where that instance took it.
+Lines and branches are counted per unit (the folder under ``rtl/``) and in
+total, over the files of ``rtl/sx_ldpc_inline.f`` and
+``rtl/sx_ldpc_lookaside.f``. A file that neither top instantiates, such as a
+unit-test wrapper, a package or an interface, has no coverage point and is
+listed at the end of the report.
+
+The target fails when a unit or the total is below 90 % of its lines or of
+its branches, when a listed coverage file is missing, when the tool fails,
+when a line of a run's file or of the merged files cannot be parsed, when a file in the data is
+neither shipped RTL nor excluded, when an exclusion matches no coverage point,
+and when a cover point was never hit. Each of these is a case line in
+``build/coverage/results/coverage.txt``, closed by ``scripts/test_summary.py``
+as for ``make test``, so a miss listed in ``dv/known_issues.txt`` is shown
+but does not fail the target.
+
+.. list-table::
+   :header-rows: 1
+
    * - File in ``build/coverage``
      - Contents
    * - ``report.txt``
