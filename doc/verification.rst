@@ -678,10 +678,11 @@ smaller sizes.
      - Result
    * - ``raterec_once.sby value``, sizes above, depth 40
      - ``abc bmc3``
-     - fails at step 25 after 24 s of search and about 2.5 minutes to build
-       the model (265 s in all with the trace). Two searches on earlier
-       copies of the harness, which also checked the count, failed at step
-       25 after 403 s and 409 s
+     - on the RTL before the rank-word fix, fails at step 25 after 24 s of
+       search and about 2.5 minutes to build the model (265 s in all with the
+       trace). Two searches on earlier copies of the harness, which also
+       checked the count, failed at step 25 after 403 s and 409 s. On the
+       fixed RTL, passed step 24 and was stopped after 35 minutes in step 25
    * - ``raterec_once.sby count``, sizes above
      - ``smtbmc yices``, ``smtbmc bitwuzla``, ``abc bmc3``
      - stopped undecided at step 23, the first step at which a buffer can be
@@ -706,9 +707,9 @@ smaller sizes.
 A cover search of the harness found the first read returning at step 25,
 so no assertion of the value property can fail earlier.
 
-The failing value search is a real disagreement between the tools, and it
-is listed in ``dv/known_issues.txt``. ``sx_raterec_accum`` forms the bank 0
-address of a combiner read as ``(p_lower >>> 1) + rank_word_t'(p_lower[0])``.
+The failing value search was a real disagreement between the tools.
+``sx_raterec_accum`` formed the bank 0 address of a combiner read as
+``(p_lower >>> 1) + rank_word_t'(p_lower[0])``.
 Verilator and Icarus zero-extend the one-bit select, and Yosys's
 ``read_slang`` sign-extends it to -1 in the signed ``rank_word_t``. In the
 trace (Zc 2, K' 76, F 52, so fillers 72 to 123, Ncb 192, Ncb' 140, k0 78
@@ -721,8 +722,11 @@ F 3, Ncb 136, k0 78, Qm 1, E 192, position 135, and Zc 4, K' 140, F 24,
 Ncb 190, k0 157, Qm 4, E 256, position 158). The synthesis
 flow reads the RTL through the same front end, so a netlist from it would
 read the wrong bank 0 word whenever the lower rank word of a combiner read
-is odd. The Verilator builds of ``make test`` are not affected, which is
-why the simulation twin passes.
+is odd. The Verilator builds of ``make test`` were not affected, which is
+why the simulation twin passed. The line now widens the bit through a
+concatenation (``rank_word_t'({1'b0, p_lower[0]})``), which both readings
+agree on, and the gate-level decode of a netlist with the fix passes (see
+the testbench document).
 
 None of these is in ``make formal``, because the value property fails on
 the design as it stands, and the count property and the induction step of

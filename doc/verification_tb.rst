@@ -878,9 +878,9 @@ machine, with routing jobs running beside them.
      - 1 minute 55 seconds, 1.9 GB
      - 1 minute 15 seconds, 0.7 GB
 
-The top step followed in 3 minutes 9 seconds. Both decode runs then
-completed every job and failed the comparison with the model. The netlist
-ran at about 150 cycles a second (two runs side by side on the shared
+The top step followed in 3 minutes 9 seconds. Both decode runs on the
+920d701 netlist then completed every job and failed the comparison with the
+model, at about 150 cycles a second (two runs side by side on the shared
 machine).
 
 .. list-table::
@@ -902,18 +902,38 @@ machine).
      - Job 0 (noiseless) beat 1 differs in the decoded bits, and so does job
        1 beat 1.
 
-The cause has not been found, and the failures are listed in
-``dv/known_issues.txt``. Three explanations remain open: a netlist that
-differs from the RTL, the macro version of the RAM wrappers, which no RTL
-test of ``make test-top`` simulates (see the note on ``sx_ram_1rw`` above),
-and the DPI wrappers between the blocks, whose scheduling of paths that
-cross a block boundary has not been checked against the netlist run as one
-model. The top step reports circular combinational logic (``UNOPTFLAT``)
-through several wrappers, for example between ``sx_layer_seq`` and the
-``bank`` signals of ``sx_ldpc_core``. The testbench of ``make test-np``, built by hand with
-``SX_ASAP7_MACROS`` on the macro models, passes its 35 cases, so the macro
-version of the array's RAMs alone gives no wrong result at that unit's
-ports. The RTL top has not been run on the macro models.
+The cause was in the netlist. Yosys's slang front end sign-extends a
+one-bit select of a signed word when it is cast to a wider signed type, and
+the combiner's read address of ``sx_raterec_accum`` added such a bit, so
+the netlist read the wrong intake-buffer word for every odd rank word.
+Verilator and Icarus zero-extend the bit, so every RTL test passed. The
+rate-recovery harness of ``dv/formal/raterec/`` found the difference first.
+The line now widens the bit through a concatenation. On the netlist of the
+fixed RTL (aa88944, 1,780,632 cells, Yosys 28 minutes) the same build took
+20 minutes for the blocks (two at a time, the largest Verilator step
+1.9 GB and the largest C++ step 3.1 GB for ``sx_intake_chunks``) and
+3 minutes 21 seconds for the top step, and both cases pass.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case (``make gls-decode``, netlist aa88944)
+     - Cycles
+     - Wall time
+     - Result
+   * - ``gls/decode/bg1_zc36``
+     - 12,669
+     - 6 minutes 3 seconds
+     - passes, both jobs match the model
+   * - ``gls/decode/bg2_zc36``
+     - 11,236
+     - 4 minutes 48 seconds
+     - passes, both jobs match the model
+
+The wall times are longer than on the first netlist because the runs shared
+the machine with a clean-clone CI run. The macro version of the RAM
+wrappers, which no RTL test of ``make test-top`` simulates, is therefore
+exercised by these two cases only (see the note on ``sx_ram_1rw`` above).
 
 Lookaside testbench
 -------------------

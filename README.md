@@ -59,7 +59,14 @@ a descriptor, an LLR, a result and a completion access, reset in
 mid-traffic, an access on each port in the first cycle after reset, a
 soft-buffer read error in mid-job, and a lane fault forced from the
 testbench that a sweep finds, with the abort, cancellation, resubmission and
-spare repair through the rings. A second lane-fault case cancels twelve
+spare repair through the rings. The repair runs through its other modes at
+the lookaside top too, with faults forced by the inline testbench's fault
+injector: half width on the high groups, a second failure while a decoded
+result waits for its commit (rollback and half width on the low groups after
+the spare is taken) and the array-failed state. A rejected-job case checks
+that the completion entries of jobs rejected for QM, G_MULTIPLE and
+HARQ_MISMATCH wait for their LLR packets and stay in order with the jobs
+around them. A second lane-fault case cancels twelve
 queued jobs whose completion entries wait for their LLR packets, and pushes
 eleven of their handles again before the old packets end, with an LLR read
 error on each old packet that must not mark the new job.
@@ -132,7 +139,10 @@ Working and tested (`make test` unless noted):
   the zero-syndrome rule, the context flip and epoch commit, the soft-buffer
   slot reservation, job handle ownership, FIFO order and the abort order of
   the output unit, each with a concurrent-assertion twin in its unit's bound
-  checker.
+  checker. The rate-recovery invariant (every circular-buffer position takes
+  its LLRs exactly once, fillers read as zero) has a harness and a
+  scoreboard twin in the bound checker, but no proof in `make formal` (see
+  the known issues).
 
 ## Results
 
@@ -292,7 +302,8 @@ and above 970 ps.
 | sx_online_test | 14,151 | 0 | 1,760 | 1,944.7 | in the full core, 68a08e7 |
 | sx_online_test, 288-beat column test | 13,163 | 0 | not recorded | 999.2 | `make synth UNITS=sx_online_test` |
 | sx_ldpc_core under sx_ldpc_inline | 1,622,332 (156,957 flops) | 527 | 418,778 | 514.8, no failing endpoint | `make synth UNIT=sx_ldpc_inline` at 68a08e7; Yosys 25 min at 1.9 GB, OpenSTA 3.5 min at 6.1 GB |
-| sx_ldpc_lookaside with the core | 1,724,681 (170,923 flops) | 552 | 437,659 | 19.9, no failing endpoint | `make synth UNIT=sx_ldpc_lookaside` at 90d716f (before the burst change); Yosys 35 min, OpenSTA 10 min at 6.5 GB |
+| sx_ldpc_lookaside with the core | 1,895,478 (181,710 flops) | 552 | 456,429 | 19.9 (492.4 register to register), no failing endpoint | `make synth UNIT=sx_ldpc_lookaside` at 50d1201 (before the group-test select registers and the rank-word fix); Yosys 29 min at 2.3 GB, OpenSTA 4.4 min at 7.0 GB |
+| sx_shift_network with the group-test selects registered in each group | 369,413 (22,736 flops) | 0 | 42,150 | 1,189.4 (2,267.3 register to register) | `make synth UNIT=sx_shift_top`; 787.5 ps before the change |
 
 The worst path of both tops runs from an APB input to `apb_pslverr` within
 the 1,200 ps input and output budgets of `syn/constraint.sdc` (19.9 ps of
@@ -302,6 +313,18 @@ combine pass to the read address of the rate recovery's intake-buffer
 macros. The second accumulation port of the new rate recovery doubles its
 size, and its own worst path (250.6 ps) runs from the combiner's buffer read
 port through the rank map to a RAM address, now a three-way select.
+
+The lookaside run at 50d1201 gives these units of the core: `sx_np_array`
+685,339 cells and 492.4 ps, `sx_harq_combiner` 184,907 and 1,201.4 ps,
+`sx_rate_recovery` 168,981 and 915.7 ps, `sx_llr_intake` 105,170 and
+803.4 ps, `sx_job_front` 71,519 and 624.4 ps, every other unit of the core
+above 1,700 ps. The lookaside units give `sx_out_dma` 44,027 cells and
+1,302.7 ps, `sx_intake_dma` 22,442 and 1,032.3 ps, `sx_front_ring` 11,607
+and 732.7 ps, `sx_host_arbiter` 2,765 and 1,588.0 ps and
+`sx_front_ring_regs` 2,082 and 938.2 ps. A synthesis of the inline top on
+the final RTL (aa88944, Yosys 28 min at 2.3 GB) gave 1,780,632 cells and
+the netlist of the gate-level runs. Its OpenSTA step was stopped to keep the
+shared machine's memory for the layouts, so it has no timing figure.
 
 Layout (`make pnr`, outside CI, stock OpenROAD flow on ASAP7, WC and BC
 corners, 3,000 ps). A unit of more than about 40,000 cells is laid out
@@ -313,21 +336,45 @@ through its repeated part, described in `doc/implementation.rst`.
 | `sx_np_lane` | 1 of the 400 lanes of `sx_np_array` | 1,542 | 0 | 247.1 / 444.9 | 62.0 / 37.1 | 0 | 5 min, 1.8 GB | passes |
 | `sx_shift_group_part` | 1 of the 25 groups of `sx_shift_network` | 9,525 | 0 | 1,066.6 / 1,452.0 | 50.5 / 75.6 | 0 | 34 min, 7.4 GB | passes |
 | `sx_np_group_part` | 1 of the 25 groups of `sx_np_array` with its share of the check store | 23,159 | 4 | 213.4 at WC after global routing | 1.3 at BC after global routing | not reached | 36 min, 10.9 GB | stopped twice by the machine's memory limit in detailed routing |
-| `sx_store_bank_part` | 1 of the 2 banks of `sx_llr_store` | 18,997 | 126 | not reached | not reached | not reached | 50 min | stopped in detailed placement |
+| `sx_store_bank_part` | 1 of the 2 banks of `sx_llr_store` | 18,997 | 126 | not reached | not reached | not reached | 50 min and 81 min | stopped twice in detailed placement |
+| `sx_seq_walk_part` | the layer walk and base-graph ROM of `sx_layer_seq` | 8,358 | 0 | 75.9 / 362.2 | 73.0 / 48.4 | 0 | 109 min, 5.5 GB | passes |
+| `sx_out_sender_part` | the sender and payload buffer of `sx_crc_output` | 9,564 | 4 | 114.2 / 378.1 | 20.0 / 7.0 | 0 | 45 min, 4.6 GB | passes |
+| `sx_front_deliver_part` | the job delivery and job table of `sx_job_front` | 12,777 | 6 | 1,342.3 / 1,562.5 | 46.5 / 51.6 | 0 | 47 min, 5.7 GB | passes |
+| `sx_raterec_setup` | the job setup of `sx_rate_recovery` | 5,023 | 0 | 1,426.9 / 1,630.5 | 55.1 / 26.6 | 0 | 28 min, 4.9 GB | passes |
+| `sx_harq_plan_part` | the planner of `sx_harq_combiner` | 14,599 | 0 | 246.1 / 438.4 | 30.7 / 47.3 | 0 | 51 min, 5.8 GB | passes |
+| `sx_llr_intake_part` | `sx_llr_intake` with one of its eight LLR bit planes | 21,268 | 0 | 394.5 at WC after global routing | not reached | not reached | 2 h 32 min, 7.6 GB | killed by the machine's memory limit in detailed routing |
+| `sx_lookaside_front_part` | `sx_front_ring_regs`, `sx_front_ring` and `sx_host_arbiter` of the lookaside top | 14,485 | 0 | -2.14 at WC after global routing (APB port to port) | not reached | not reached | 70 min, 5.1 GB | killed by the machine's memory limit in detailed routing |
 
-The layouts ran on the RTL before the longer group test and the rate
-recovery change. No layout was run for `sx_job_front`, `sx_llr_intake`,
-`sx_rate_recovery`, `sx_harq_combiner`, `sx_layer_seq`, `sx_crc_output` or
-the lookaside units, and paths between parts are not timed by a layout.
+The first three rows ran on the RTL before the longer group test and the
+rate recovery change, the others on 50d1201 with two or three layouts side
+by side on the shared machine. The layer walk part and the output sender
+part are the only parts of `sx_layer_seq` and `sx_crc_output` laid out: the
+layer-order ROM (25,496 cells) and the gather (22,811 cells) are each larger
+than a part and have no parameter that shrinks them. No layout exists of
+the accumulation of `sx_rate_recovery` (147,142 cells and its 64 macros, one
+module with no parameter), of the combine pass, column staging, context
+table and soft-buffer DMA of `sx_harq_combiner`, of the job calculator, of
+`sx_out_dma` or of `sx_intake_dma` (parts of the last two units and of the
+staging are written but did not run). Paths between parts are not timed by
+a layout. `doc/implementation.rst` describes every part and what it leaves
+out.
 
-Gate-level simulation (`make gls`, outside CI, hierarchical netlist of the
-full core at 90d716f, 1,622,793 cells, with behavioural models of the two
-RAM macros): the netlist started from X in Icarus leaves reset with every
-control output known and reads back the ID register (`make gls-reset`, 14
-of 14 checks, compile 1 min 54 s at 8.1 GB, each run about 2 minutes at
-3.1 GB), and the macro models match the RAM wrappers' flop versions over
-20,000 random cycles (`make gls-models`). The decode of a BG1 and a BG2
-case on the netlist (`make gls-decode`) has not run; see the known issues.
+Gate-level simulation (`make gls`, outside CI, hierarchical netlists of the
+full core with behavioural models of the two RAM macros): a BG1 and a BG2
+case at Zc 36, two jobs each, decode on the netlist of the final RTL
+(aa88944, 1,780,632 cells) through the top-level testbench and match the
+model (`make gls-decode`, 12,669 and 11,236 cycles, 6.0 and 4.8 minutes
+beside a CI run). Verilator builds the netlist as 13 blocks, each verilated
+and compiled on its own (`dv/gls/split_blocks.py`, 20 minutes for the blocks
+two at a time, at most 3.1 GB a step, then 3.4 minutes for the top). On the
+netlist of 920d701 both cases failed; the cause was a front-end difference
+in the rate recovery, now fixed (see the known issues). The netlist of
+90d716f started from X in Icarus leaves reset with every control output
+known and reads back the ID register (`make gls-reset`, 14 of 14 checks,
+compile 1 min 54 s at 8.1 GB, each run about 2 minutes at 3.1 GB), and the
+macro models match the RAM wrappers' flop versions over 20,000 random cycles
+(`make gls-models`). The runs are zero-delay and check the netlist at its
+ports only.
 
 Coverage and proofs (in CI):
 
@@ -444,43 +491,60 @@ summary:
   `make test-lookaside-top-long`, intake/stream). The spec allows the early
   close.
 - The layer-order ROM holds 135,706 bits in gates with the gapped orders.
-- The lookaside top with the core was synthesized before the burst, group
-  test and rate recovery changes, and its worst path (an APB input to
-  `apb_pslverr`, port to port) has 19.9 ps of margin within the port budgets.
-- In a group test the shift network's first-stage selects come from the
-  test engine without a group register, because the engine gives the
-  beat's rotation only in the beat's own cycle. The path meets the clock
-  before placement. The lane keeps 123 flops where about 90 would do.
-- Layout (`make pnr`): three of five runs pass (`sx_online_test`, the lane
-  and a shift-network group). The node-processor group part was stopped
-  twice by the machine's memory limit in detailed routing, and the store bank
-  part diverged in global placement (8,532 cells left on its macros) and was
-  stopped in detailed placement. Six units and the lookaside units have no
-  layout yet. At BC the flow warns that three arcs of the fast library are
-  missing from the slow one.
-- Gate-level simulation (`make gls`): the reset from X passes on the
-  synthesized netlist of the full core, but the decode of a BG1 and a BG2
-  case on the netlist has not run, because Verilator's build of the
-  1.6-million-cell netlist needs more than the machine's 24 GB (stopped at
-  17.5 GB in its front end, and at 10.7 GB under an 11 GB limit). The
-  gate-level runs are zero-delay and check the netlist at its ports only.
-- Formal (`make formal`): no proof yet of "every circular-buffer position
-  takes its LLRs exactly once and fillers hold zero" (rate recovery); the
-  shifter bijection, the epoch commit rule and the abort order of the output
-  unit are bounded proofs (7, 16 and 11 cycles).
-- Coverage: two cover points use approximate definitions (an SLVERR read in
-  mid-job, a lane failing inside an epoch after the spare is taken), and the
-  lookaside LLR read error has no cover point, because it is not carried in
-  the trailer. Instrumentation costs 1.30 times the CPU time of the top-level runs (`make coverage`).
+- The worst path of the lookaside top (an APB input to `apb_pslverr`, port
+  to port) has 19.9 ps of margin within the port budgets
+  (`make synth UNIT=sx_ldpc_lookaside` at 50d1201). No timing figure of
+  the full core exists on the final RTL, which adds the group-test select
+  registers and the rank-word fix to that commit.
+- Every first-stage select and load of the shift network leaves a register
+  of its own group in both modes, and the sweep engine gives the group
+  test's steering fields a cycle ahead from registers. Synthesis maps the
+  per-group `leg_mode_q` copies, declared keep, to one flop; it drives only
+  the merge registers. The lane keeps 123 flops where about 90 would do.
+- Yosys's slang front end sign-extends a one-bit select of a signed word
+  when it is cast to a wider signed type, where Verilator and Icarus
+  zero-extend it as the language requires. The combiner's read address in
+  `sx_raterec_accum` had this pattern, so a synthesized netlist read the
+  wrong intake-buffer word for odd rank words while every simulation of the
+  RTL passed. The line now widens the bit through a concatenation. The rest
+  of the RTL was searched only for casts of a one-bit select, and the
+  gate-level decode is the check that would find another such difference.
+- Layout (`make pnr`): eight runs pass. The node-processor group part was
+  stopped twice by the machine's memory limit in detailed routing, the
+  store bank part twice in detailed placement (its macros spread over the
+  die; a manual macro placement in rows is the next step), and the intake
+  part and the lookaside front part once each by the memory limit in
+  detailed routing. The accumulation of the rate recovery, most of the HARQ
+  combiner, the layer-order ROM, the gather of the output unit, the job
+  calculator and the two lookaside DMA engines have no layout. At BC the
+  flow warns that three arcs of the fast library are missing from the slow
+  one.
+- Gate-level simulation (`make gls`): the decode cases pass on the netlist
+  of aa88944, and the reset from X was run on the netlist of 90d716f, not on
+  that of aa88944. The gate-level runs are zero-delay and check the netlist
+  at its ports only.
+- Formal (`make formal`): no proof in CI of "every circular-buffer
+  position takes its LLRs exactly once and fillers hold zero" (rate
+  recovery). Its harness (`dv/formal/raterec/`) is run by hand: the value
+  search found the sign-extension case above at step 25, and after the fix
+  a rerun had not finished step 25 after 35 minutes; the count search and
+  the setup proof's induction step do not finish in the time `make formal`
+  allows. The shifter bijection, the epoch commit rule and the abort order
+  of the output unit are bounded proofs (7, 16 and 11 cycles).
+- Coverage: the cover point of a lane failing inside an epoch after the
+  spare is taken is hit by one lookaside run only, and cover points stop
+  counting while a shifter fault has the assertions turned off.
+  Instrumentation costs 1.30 times the CPU time of the top-level runs
+  (`make coverage`).
 - Mutants (`test-mutants`): every row is killed or proved, except the two
   waivers. Row 14 is killed by a store checker assertion on the first cycle
   after reset. Rows 19 and 30 are proved equivalent by SymbiYosys miters
   under k-induction (`make proof-store-read-bank`, `make proof-harq-ctx`),
   which the runner runs on the mutated copy. Rows 28 and 31 are waived as
   equivalent by argument, because eqy did not finish on them.
-- Lookaside variant: only a stuck node-processor result bit is forced at
-  its top level. A rejected job's completion entry waiting for its packet
-  has not been run with the real core.
+- Lookaside variant: only result-bit and shifter-output faults are forced
+  at its top level; no tap, bank or slot fault and no abort-acknowledge race
+  run there.
 - Several unit tests compare against a Python reference written by the same
   designer as the RTL. The reference model, the top-level testbenches and
   the fault tests were written from the specification.
