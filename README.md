@@ -380,10 +380,10 @@ Coverage and proofs (in CI):
 
 | Quantity | Measured | Target | Make target |
 |---|---|---|---|
-| lines of the shipped RTL | 98.7 % (4,900 of 4,964) | 90 % | `make coverage` |
-| branches of the shipped RTL | 97.6 % (12,222 of 12,522) | 90 % | `make coverage` |
-| cover points of the test plan hit | 66 of 66 | every point | `make coverage` |
-| proofs | 11 of 11 pass: 5 unbounded (k-induction), 4 FIFO depths (PDR), 3 bounded at 7, 11 and 16 cycles | every listed property | `make formal`, 168 s on two cores |
+| lines of the shipped RTL | 98.8 % (5,240 of 5,303) | 90 % | `make coverage` |
+| branches of the shipped RTL | 98.0 % (13,178 of 13,441) | 90 % | `make coverage` |
+| cover points of the test plan hit | 67 of 67 | every point | `make coverage` |
+| proofs | 11 of 11 pass: 4 unbounded (k-induction), 4 FIFO depths (PDR), 3 bounded at 7, 11 and 16 cycles; the rate-recovery invariant has none | every property of the test plan | `make formal`, 174 s on two cores |
 | mutants | 30 rows: 26 killed, 2 proved equivalent (rows 19 and 30), 2 waived (rows 28 and 31) | 30, at most two waivers | `make test` (`test-mutants`) |
 
 The top-level testbenches are built with line coverage and the cover
@@ -433,17 +433,14 @@ available, and builds the inline top-level testbench once for `test-top` and
 `make test-slow` (empty, so every target runs in CI). Every Verilator build
 compiles through ccache with its cache in `build/ccache`, so the mutant
 copies reuse the objects of the source tree: a cold `make test-np test-store`
-took 42.8 s and a warm one 21.9 s. `.ci/run` on a clean clone took 33.6 minutes on six
-cores of this 8-core machine (`taskset -c 2-7`: `make -j3 lint elab test`
-1,807 s, `make coverage` 6 s, `make formal` 207 s), with the 2-core run
-below, a layout and a full-core synthesis running beside it. That run
-failed two cases, which were fixed after it and their targets run again
-(`test-model`, `test-bfm`): the note text of a committed case, and the port
-checker's negative case of a malformed write burst, which the shorter
-soft-buffer burst had made legal. The same commit under `taskset -c 0,1` with
-`TEST_JOBS=2` took 53.1 minutes (`make -j3 lint elab test` 2,999 s,
-`make coverage` 5 s, `make formal` 187 s), against the 120-minute limit of
-CI, with the same two failures.
+took 42.8 s and a warm one 21.9 s. `.ci/run` on a clean clone of 9b93473
+took 20.6 minutes on the eight cores of this machine (`make -j3 lint elab
+test` 1,040 s, `make coverage` 7 s, `make formal` 189 s), with one layout on
+three threads and the end of a gate-level build beside it, and passed. A
+clean clone of 50d1201 under `taskset -c 0,1` with `TEST_JOBS=2` took 48.3
+minutes (`make -j3 lint elab test` 2,716 s, `make coverage` 6 s,
+`make formal` 174 s) against the 120-minute limit of CI, and passed, with
+layouts and builds loading the other six cores (load average about 25).
 
 Outside CI: `make test-top-long` (longer random runs and the largest
 transport blocks), `make test-lookaside-top-long`, `make schedule` (the
