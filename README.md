@@ -369,9 +369,9 @@ and compiled on its own (`dv/gls/split_blocks.py`, 20 minutes for the blocks
 two at a time, at most 3.1 GB a step, then 3.4 minutes for the top). On the
 netlist of 920d701 both cases failed; the cause was a front-end difference
 in the rate recovery, now fixed (see the known issues). The netlist of
-90d716f started from X in Icarus leaves reset with every control output
+aa88944 started from X in Icarus leaves reset with every control output
 known and reads back the ID register (`make gls-reset`, 14 of 14 checks,
-compile 1 min 54 s at 8.1 GB, each run about 2 minutes at 3.1 GB), and the
+compile 2 min 21 s at 8.8 GB, each run about 2 minutes at 3.3 GB), and the
 macro models match the RAM wrappers' flop versions over 20,000 random cycles
 (`make gls-models`). The runs are zero-delay and check the netlist at its
 ports only.
@@ -516,10 +516,10 @@ summary:
   calculator and the two lookaside DMA engines have no layout. At BC the
   flow warns that three arcs of the fast library are missing from the slow
   one.
-- Gate-level simulation (`make gls`): the decode cases pass on the netlist
-  of aa88944, and the reset from X was run on the netlist of 90d716f, not on
-  that of aa88944. The gate-level runs are zero-delay and check the netlist
-  at its ports only.
+- Gate-level simulation (`make gls`): the decode and reset-from-X checks
+  pass on the netlist of aa88944, and `make gls-models` passes. The
+  gate-level runs are zero-delay and check the netlist at its ports only,
+  and the netlist has no timing figure (see the synthesis text).
 - Formal (`make formal`): no proof in CI of "every circular-buffer
   position takes its LLRs exactly once and fillers hold zero" (rate
   recovery). Its harness (`dv/formal/raterec/`) is run by hand: the value
