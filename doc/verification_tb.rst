@@ -931,7 +931,9 @@ fixed RTL (aa88944, 1,780,632 cells, Yosys 28 minutes) the same build took
      - passes, both jobs match the model
 
 The wall times are longer than on the first netlist because the runs shared
-the machine with a clean-clone CI run. The macro version of the RAM
+the machine with a clean-clone CI run. On the same netlist ``make gls-reset``
+passes its 14 checks (Icarus compile 2 minutes 21 seconds at 8.8 GB, each run
+about 2 minutes at 3.3 GB). The macro version of the RAM
 wrappers, which no RTL test of ``make test-top`` simulates, is therefore
 exercised by these two cases only (see the note on ``sx_ram_1rw`` above).
 
