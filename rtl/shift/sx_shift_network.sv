@@ -379,14 +379,13 @@ module sx_shift_network
   // Decode the groups that load a beat's vector. The source always loads
   // it. The receiver loads it only below level 4, where its own lanes are
   // sources too, so that above it a select stuck on pass-through returns zero.
+  // Every use is gated by test.active, which the receiver decode includes.
   always_comb begin
     for (int q = 0; q < GROUPS; q++) begin
-      leg_load[q] = test.leg && (test.beat_source == GROUP_W'(q) ||
-          (!test.leg_self && test.group == GROUP_W'(q) &&
-           test.beat_level < LEG_LEVEL_W'(LEG_OWN_LEVELS)));
-      leg_load_next[q] = test.leg && (test.next_beat_source == GROUP_W'(q) ||
-          (!test.leg_self && test.group == GROUP_W'(q) &&
-           test.next_beat_level < LEG_LEVEL_W'(LEG_OWN_LEVELS)));
+      leg_load[q] = (test.leg && test.beat_source == GROUP_W'(q)) ||
+          (receiver[q] && test.beat_level < LEG_LEVEL_W'(LEG_OWN_LEVELS));
+      leg_load_next[q] = (test.leg && test.next_beat_source == GROUP_W'(q)) ||
+          (receiver[q] && test.next_beat_level < LEG_LEVEL_W'(LEG_OWN_LEVELS));
     end
   end
 
