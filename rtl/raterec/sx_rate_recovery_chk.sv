@@ -4,57 +4,64 @@ module sx_rate_recovery_chk
   import sx_pkg::*;
   import sx_raterec_pkg::*;
 (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      run_valid,
-    input logic                      run_ready,
-    input logic    [            6:0] run_count,
-    input logic                      tail_run_valid,
-    input logic                      tail_run_ready,
-    input logic    [            6:0] tail_run_count,
-    input logic    [            2:0] tail_run_row,
-    input logic                      full_valid,
-    input logic                      full_ready,
-    input logic                      full_buffer,
-    input cb_tag_t                   full_tag,
-    input logic                      full_push,
-    input logic                      full_push_ready,
-    input logic                      rd_en,
-    input logic                      rd_buffer,
-    input logic                      release_valid,
-    input logic                      release_buffer,
-    input logic                      piece_valid,
-    input logic                      piece_buffer,
-    input logic                      tail_valid,
-    input logic                      tail_buffer,
-    input logic                      tail_last_piece,
-    input logic                      tail_reaches,
-    input logic                      hand_over,
-    input logic    [ACCUM_PORTS-1:0] end_valid,
-    input logic                      write_valid,
-    input logic                      write_buffer,
-    input logic                      last_piece,
-    input logic                      at_limit,
-    input logic                      wrap_whole,
-    input logic                      add_valid,
-    input logic    [ IBUF_BANKS-1:0] from_write,
-    input logic    [ IBUF_BANKS-1:0] from_written,
-    input logic                      read_valid,
-    input logic                      read_shifted,
-    input logic                      read_before_filler,
-    input logic                      job_valid,
-    input logic                      job_ready,
-    input logic                      job_decode,
-    input job_t                      job_record,
-    input cb_tag_t                   run_tag,
-    input logic    [            2:0] run_row,
-    input logic    [        E_W-1:0] run_j_start,
-    input word_t                     run_llr,
-    input cb_tag_t                   tail_run_tag,
-    input logic                      tail_run_first,
-    input word_t                     tail_run_llr,
-    input logic    [IBUF_ADDR_W-1:0] rd_word,
-    input word_t                     rd_data
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input logic                                         run_valid,
+    input logic                                         run_ready,
+    input logic       [            6:0]                 run_count,
+    input logic                                         tail_run_valid,
+    input logic                                         tail_run_ready,
+    input logic       [            6:0]                 tail_run_count,
+    input logic       [            2:0]                 tail_run_row,
+    input logic                                         full_valid,
+    input logic                                         full_ready,
+    input logic                                         full_buffer,
+    input cb_tag_t                                      full_tag,
+    input logic                                         full_push,
+    input logic                                         full_push_ready,
+    input logic                                         rd_en,
+    input logic                                         rd_buffer,
+    input logic                                         release_valid,
+    input logic                                         release_buffer,
+    input logic                                         piece_valid,
+    input logic                                         piece_buffer,
+    input logic                                         tail_valid,
+    input logic                                         tail_buffer,
+    input logic                                         tail_last_piece,
+    input logic                                         tail_reaches,
+    input logic                                         hand_over,
+    input logic       [ACCUM_PORTS-1:0]                 end_valid,
+    input logic                                         write_valid,
+    input logic                                         write_buffer,
+    input logic                                         last_piece,
+    input logic                                         at_limit,
+    input logic                                         wrap_whole,
+    input logic                                         add_valid,
+    input logic       [ IBUF_BANKS-1:0]                 from_write,
+    input logic       [ IBUF_BANKS-1:0]                 from_written,
+    input logic                                         read_valid,
+    input logic                                         read_shifted,
+    input logic                                         read_before_filler,
+    input logic                                         job_valid,
+    input logic                                         job_ready,
+    input logic                                         job_decode,
+    input job_t                                         job_record,
+    input cb_tag_t                                      run_tag,
+    input logic       [            2:0]                 run_row,
+    input logic       [        E_W-1:0]                 run_j_start,
+    input word_t                                        run_llr,
+    input cb_tag_t                                      tail_run_tag,
+    input logic                                         tail_run_first,
+    input word_t                                        tail_run_llr,
+    input logic       [IBUF_ADDR_W-1:0]                 rd_word,
+    input word_t                                        rd_data,
+    input logic       [ACCUM_PORTS-1:0]                 stage_valid,
+    input logic       [ACCUM_PORTS-1:0]                 stage_buffer,
+    input logic       [ACCUM_PORTS-1:0]                 stage_zero_en,
+    input lane_mask_t [ACCUM_PORTS-1:0]                 stage_zero_mask,
+    input logic       [ACCUM_PORTS-1:0][IBUF_BANKS-1:0] stage_en,
+    input bank_addr_t [ACCUM_PORTS-1:0][IBUF_BANKS-1:0] stage_addr,
+    input lane_mask_t [ACCUM_PORTS-1:0][IBUF_BANKS-1:0] stage_mask
 );
 
   logic [IBUF_BUFFERS-1:0] handed;
@@ -280,6 +287,82 @@ module sx_rate_recovery_chk
   a_position_once :
   assert property (@(posedge clk) disable iff (!rst_n) read_check |-> (rd_data == read_expected));
 
+  // Count the LLRs that the add stage of either port places on each rank of
+  // each buffer, and compare every rank with the walk when the buffer is
+  // handed over. A rank below Ncb' at circular distance d from the first rank
+  // takes floor(E / Ncb') LLRs, and one more when d < E mod Ncb'. Ranks from
+  // Ncb' on take none.
+  localparam int RANKS = IBUF_WORDS * SB_POS_PER_BEAT;
+
+  int   rank_count  [IBUF_BUFFERS][RANKS];
+  logic count_check;
+  logic count_ok;
+
+  function automatic logic ranks_counted(logic buffer, cb_tag_t tag);
+    job_t job_in;
+    int   e_total;
+    int   ncb_eff;
+    int   start_rank;
+    int   laps;
+    int   extra;
+    job_in = job_param[tag.handle];
+    e_total = int'((tag.r >= job_in.r_high) ? job_in.e_high : job_in.e_low);
+    ncb_eff = int'(job_in.ncb_eff);
+    start_rank = kept_below(job_in, int'(job_in.k0));
+    if (start_rank == ncb_eff) start_rank = 0;
+    laps  = e_total / ncb_eff;
+    extra = e_total % ncb_eff;
+    for (int rank = 0; rank < RANKS; rank++) begin
+      int expected;
+      expected = 0;
+      if (rank < ncb_eff) begin
+        expected = laps + ((((rank - start_rank + ncb_eff) % ncb_eff) < extra) ? 1 : 0);
+      end
+      if (rank_count[buffer][rank] != expected) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int buffer = 0; buffer < IBUF_BUFFERS; buffer++) begin
+        for (int rank = 0; rank < RANKS; rank++) rank_count[buffer][rank] = 0;
+      end
+      count_check <= 1'b0;
+      count_ok    <= 1'b1;
+    end else begin
+      // Check a buffer's ranks as it is handed over
+      count_check <= full_valid && full_ready;
+      if (full_valid && full_ready) begin
+        count_ok <= ranks_counted(full_buffer, full_tag);
+      end
+
+      // Start a released buffer from zero
+      if (release_valid) begin
+        for (int rank = 0; rank < RANKS; rank++) rank_count[release_buffer][rank] = 0;
+      end
+
+      // Count the lanes added in this cycle
+      for (int port = 0; port < ACCUM_PORTS; port++) begin
+        if (stage_valid[port]) begin
+          for (int lane = 0; lane < SB_POS_PER_BEAT; lane++) begin
+            if (stage_zero_en[port] && stage_zero_mask[port][lane]) begin
+              rank_count[stage_buffer[port]][lane]++;
+            end
+            for (int bank = 0; bank < IBUF_BANKS; bank++) begin
+              if (stage_en[port][bank] && stage_mask[port][bank][lane]) begin
+                rank_count[stage_buffer[port]][(2*int'(stage_addr[port][bank])+bank)*SB_POS_PER_BEAT+lane]++;
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  a_rank_count :
+  assert property (@(posedge clk) disable iff (!rst_n) count_check |-> count_ok);
+
   // Cover run splits and forwarding
   c_run_split :
   cover property (@(posedge clk) disable iff (!rst_n) piece_valid && !last_piece);
@@ -365,5 +448,12 @@ bind sx_rate_recovery sx_rate_recovery_chk u_sx_rate_recovery_chk (
     .tail_run_first    (runs.tail_first),
     .tail_run_llr      (runs.tail_llr),
     .rd_word           (ibuf.rd_word),
-    .rd_data           (ibuf.rd_data)
+    .rd_data           (ibuf.rd_data),
+    .stage_valid       (u_accum.c_valid),
+    .stage_buffer      (u_accum.c_buffer),
+    .stage_zero_en     (u_accum.c_zero_en),
+    .stage_zero_mask   (u_accum.c_zero_mask),
+    .stage_en          (u_accum.c_en),
+    .stage_addr        (u_accum.c_addr),
+    .stage_mask        (u_accum.c_mask)
 );
