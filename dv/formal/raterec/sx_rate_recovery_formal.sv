@@ -6,21 +6,27 @@ module sx_rate_recovery_formal
 #(
     parameter bit CHECK_VALUE = 1'b1,
     parameter bit CHECK_COUNT = 1'b1,
+    parameter int ZC_LIMIT    = 8,
+    parameter int K_LIMIT     = 192,
     parameter int NCB_LIMIT   = 192,
     parameter int E_LIMIT     = 256,
-    parameter int QM_LIMIT    = 8
+    parameter int QM_LIMIT    = 8,
+    parameter bit JOB_TABLE   = 1'b0,
+    parameter int JOB_FIRST   = 0,
+    parameter int JOB_LAST    = 0,
+    parameter int HANDOVER_BY = 0
 ) (
     input logic clk,
     input logic rst_n,
 
     input logic               job_valid,
-    input zc_t                zc,
-    input logic    [KP_W-1:0] kprime,
-    input logic    [KP_W-1:0] filler,
-    input pos_t               ncb,
-    input pos_t               k0,
-    input logic    [     3:0] qm,
-    input logic    [ E_W-1:0] row_len,
+    input zc_t                free_zc,
+    input logic    [KP_W-1:0] free_kprime,
+    input logic    [KP_W-1:0] free_filler,
+    input pos_t               free_ncb,
+    input pos_t               free_k0,
+    input logic    [     3:0] free_qm,
+    input logic    [ E_W-1:0] free_row_len,
     input logic               high_set,
     input handle_t            handle,
 
@@ -29,6 +35,8 @@ module sx_rate_recovery_formal
     input logic                           tail_valid,
     input logic [LLR_BEAT-1:0][LLR_W-1:0] tail_llr,
     input logic                           full_ready,
+    input logic [         2:0]            pick,
+    input logic                           eager,
     input pos_t                           watch,
     input pos_t                           watch_rank
 );
@@ -67,6 +75,14 @@ module sx_rate_recovery_formal
   logic     [            4:0] count_q;
   logic     [            1:0] count_step;
 
+  zc_t                        zc;
+  logic     [       KP_W-1:0] kprime;
+  logic     [       KP_W-1:0] filler;
+  pos_t                       ncb;
+  pos_t                       k0;
+  logic     [            3:0] qm;
+  logic     [        E_W-1:0] row_len;
+
   sx_job_if job ();
   sx_run_if runs ();
   sx_ibuf_if ibuf ();
@@ -78,6 +94,40 @@ module sx_rate_recovery_formal
       .runs (runs),
       .ibuf (ibuf)
   );
+
+  // Listed jobs: Zc, K', F, Ncb, k0, Qm and E/Qm, with job 0 as the default
+  typedef struct packed {
+    zc_t             zc;
+    logic [KP_W-1:0] kprime;
+    logic [KP_W-1:0] filler;
+    pos_t            ncb;
+    pos_t            k0;
+    logic [3:0]      qm;
+    logic [E_W-1:0]  row_len;
+  } listed_job_t;
+
+  function automatic listed_job_t listed_job(logic [2:0] index);
+    case (index)
+      3'd1:    return '{2, 40, 4, 132, 112, 8, 12};
+      3'd2:    return '{2, 12, 8, 100, 0, 2, 40};
+      3'd3:    return '{2, 12, 8, 100, 86, 1, 120};
+      3'd4:    return '{2, 30, 14, 32, 16, 4, 30};
+      3'd5:    return '{3, 20, 10, 150, 39, 6, 26};
+      default: return '{3, 40, 26, 48, 39, 1, 66};
+    endcase
+  endfunction
+
+  // Take the job from the list or from free inputs
+  listed_job_t picked;
+
+  assign picked  = listed_job(pick);
+  assign zc      = JOB_TABLE ? picked.zc : free_zc;
+  assign kprime  = JOB_TABLE ? picked.kprime : free_kprime;
+  assign filler  = JOB_TABLE ? picked.filler : free_filler;
+  assign ncb     = JOB_TABLE ? picked.ncb : free_ncb;
+  assign k0      = JOB_TABLE ? picked.k0 : free_k0;
+  assign qm      = JOB_TABLE ? picked.qm : free_qm;
+  assign row_len = JOB_TABLE ? picked.row_len : free_row_len;
 
   // Count the positions below x that are not fillers
   function automatic pos_t kept_below(pos_t x);
@@ -313,14 +363,18 @@ module sx_rate_recovery_formal
   logic [JOB_BITS-1:0] job_bits;
   logic [JOB_BITS-1:0] job_bits_q;
   pos_t                watch_q;
+  logic [         2:0] pick_q;
+  logic                eager_q;
   pos_t                watch_rank_q;
 
   assign job_bits = {job_record, qm};
 
   always_ff @(posedge clk) begin
-    watch_q    <= watch;
+    watch_q      <= watch;
+    pick_q       <= pick;
+    eager_q      <= eager;
     watch_rank_q <= watch_rank;
-    job_bits_q <= job_bits;
+    job_bits_q   <= job_bits;
   end
 
   always_comb begin
@@ -331,10 +385,18 @@ module sx_rate_recovery_formal
       assume (watch == watch_q);
       assume (watch_rank == watch_rank_q);
       assume (job_bits == job_bits_q);
+      assume (pick == pick_q);
+      assume (eager == eager_q);
     end
-    assume ((zc >= ZC_W'(2)) && (zc <= ZC_W'(8)));
-    assume ((kprime >= KP_W'({zc, 1'b0})) && (kprime <= KP_W'(NCB_LIMIT)));
-    assume (filler <= KP_W'(NCB_LIMIT));
+    if (eager) begin
+      assume (job_valid && run_valid && tail_valid && full_ready);
+    end
+    if (JOB_TABLE) begin
+      assume ((pick >= 3'(JOB_FIRST)) && (pick <= 3'(JOB_LAST)));
+    end
+    assume ((zc >= ZC_W'(2)) && (zc <= ZC_W'(ZC_LIMIT)));
+    assume ((kprime >= KP_W'({zc, 1'b0})) && (kprime <= KP_W'(K_LIMIT)));
+    assume ((filler <= KP_W'(K_LIMIT)) && ((kprime + filler) <= KP_W'(K_LIMIT)));
     assume ((ncb != '0) && (ncb <= pos_t'(NCB_LIMIT)));
     assume (k0 < ncb);
     assume (ncb_eff != '0);
@@ -343,7 +405,7 @@ module sx_rate_recovery_formal
     assume ((row_len != '0) && (row_len <= E_W'(E_LIMIT)) && (e_total <= INDEX_W'(E_LIMIT)));
     assume (row_len < E_W'({ncb_eff, 1'b0}));
     assume (watch < pos_t'(NCB_LIMIT));
-    assume (watch_rank < pos_t'(NCB_LIMIT));
+    assume (watch_rank < pos_t'(IBUF_WORDS * SB_POS_PER_BEAT));
     for (int lane = 0; lane < LLR_BEAT; lane++) begin
       assume (run_llr[lane] != LLR_W'(8'h80));
       assume (tail_llr[lane] != LLR_W'(8'h80));
@@ -368,6 +430,32 @@ module sx_rate_recovery_formal
       if (rst_n && read_qq) begin
         a_position_once : assert (ibuf.rd_data[watch[LANE_SEL_W-1:0]] == expected_q);
       end
+    end
+  end
+
+  // Hand the buffer over by HANDOVER_BY cycles when the intake offers every
+  // run at once, so that the count is checked within the depth
+  logic [5:0] cycle_q = '0;
+
+  always_ff @(posedge clk) begin
+    if (cycle_q != '1) begin
+      cycle_q <= cycle_q + 1'b1;
+    end
+  end
+
+  if (HANDOVER_BY != 0) begin : g_handover
+    always_comb begin
+      if (eager && (cycle_q >= 6'(HANDOVER_BY))) begin
+        a_handed_by : assert (taken_q || full_take);
+      end
+    end
+  end
+
+  // Reach the hand-over and the read of the watched word
+  always_comb begin
+    if (rst_n) begin
+      c_handed : cover (full_take && !taken_q);
+      c_read : cover (read_qq);
     end
   end
 
