@@ -492,7 +492,7 @@ proof holds for every trace from reset up to the depth given.
      - DEPTH 1, 2, 3 and 4, WIDTH 2
      - prove (PDR)
      - unbounded
-     - 1 to 2 each
+     - 0 to 2 each
      - ``a_fifo_order``, ``a_fifo_kept``, ``a_fifo_count`` (``test-common``,
        and every unit test that binds the FIFO checker)
    * - A job handle is given out only while free and freed only while held
@@ -509,7 +509,7 @@ proof holds for every trace from reset up to the depth given.
      - SLOTS 256
      - prove (k-induction)
      - 2
-     - 17
+     - 14
      - ``a_flip_after_commit`` (``test-harq``)
    * - Soft-buffer read data lands only in a slot buffer that was reserved
        when its read issued and that the combine pass has not taken yet, so
@@ -518,7 +518,7 @@ proof holds for every trace from reset up to the depth given.
      - SB_SLOT_BUFFERS 24, SB_READS_OUT 16
      - prove (k-induction)
      - 2
-     - 27
+     - 23
      - ``a_read_lands_reserved`` (``test-harq``)
    * - An epoch commits only after a passing sweep that started after the
        epoch closed and after its last writeback
@@ -526,7 +526,7 @@ proof holds for every trace from reset up to the depth given.
      - EPOCHS_OPEN_MAX 4
      - bounded
      - 16
-     - 16
+     - 15
      - ``a_commit_qualified`` (``test-online``)
    * - Every decoded result of an aborted epoch leaves ahead of the abort
        message: when an abort message leaves, no decoded job of an epoch in
@@ -536,7 +536,7 @@ proof holds for every trace from reset up to the depth given.
      - package size, behind the job and message queues of the output unit
      - bounded
      - 11
-     - 56
+     - 57
      - ``a_abort_after_results`` (``test-out``)
    * - A zero syndrome is reported only for an iteration or read-only pass
        whose layers all passed their parity check
@@ -544,7 +544,7 @@ proof holds for every trace from reset up to the depth given.
      - package size
      - prove (k-induction)
      - 2
-     - 63
+     - 60
      - ``a_syndrome_ok_clean`` (``test-seq``)
    * - The shifter is a bijection on the first Zc lanes: output lane z of a
        full-width column takes input lane (z + rotate) mod Zc, both on the
@@ -554,14 +554,25 @@ proof holds for every trace from reset up to the depth given.
        full-width repair map
      - bounded
      - 7
-     - 150
+     - 152
      - ``a_bijection`` (``test-shift``)
+   * - Every rank of the circular buffer has taken exactly its LLRs when
+       rate recovery hands the buffer over: floor(E / Ncb') LLRs, one more
+       within E mod Ncb' ranks of r0, and none from Ncb' on
+     - ``sx_rate_recovery``
+     - package size, one listed job each (``job0``: BG1, Zc 3, Ncb 48,
+       Qm 1, E 66; ``job1``: BG1, Zc 2, Ncb 132, Qm 8, E 96)
+     - bounded
+     - 29 (``job0``), 36 (``job1``)
+     - 46 (``job0``), 77 (``job1``)
+     - ``a_rank_count`` (``test-raterec``)
 
 The times are those of ``taskset -c 0,1 make formal`` on a machine shared
-with other jobs (load average about 15 on 8 cores). The whole target took
-168 s on those two cores. The shift network proof took 150 s of it on one
-core, and the other proofs ran one after another on the second core and on
-the first once it was free.
+with other jobs (load average 9 to 14 on 8 cores). The whole target took
+226 s on those two cores and 427 s of CPU time. The shift network proof
+took 152 s of it on one core, the two rate recovery proofs ran one after the
+other on the second core (123 s), and the other proofs ran on whichever
+core was free.
 
 The DMA harness models the memory (read data only for an accepted read,
 16 beats to a burst, the last one marked) and the combine pass (a slot
@@ -577,7 +588,7 @@ the combiner and output unit (a drain only for a started, undrained job of
 an open epoch) and the sweep engine (a start only while no sweep runs and
 ``sweep_hold`` is low, one pass or fail per sweep).
 
-Three proofs are bounded, because their units cannot be reduced below the
+Four proofs are bounded, because their units cannot be reduced below the
 package size and the unbounded run does not fit the time of ``make
 formal``:
 
@@ -601,6 +612,10 @@ formal``:
   (run by hand with ``sby``, it passed in 191 s of CPU time, 238 s on the
   shared machine). The harness gives one bit of data per lane and ties the
   upper bits to zero, because every bit of a lane takes the same selects.
+- The rate recovery count proofs hold for one listed job each, because the
+  searches over free jobs do not finish either. Each covers every trace
+  from reset up to its job's earliest hand-over plus three cycles (see the
+  rate recovery section below).
 
 To show that the assumptions leave each check reachable, a copy of the
 harness that asserts that the checked event never happens was searched
@@ -611,16 +626,18 @@ names the watched epoch after a decoded job of that epoch was taken after 7
 (``smtbmc bitwuzla``). For the shift network, the
 expected source lane was changed to (z + rotate + 1), and the search failed
 on the first checked column. The FIFO and job-queue proofs were not
-checked this way.
+checked this way. For the rate recovery count proofs, a cover of the
+hand-over reached it at the steps given in the list of jobs below, and
+``a_handed_by`` asks for it by that step in every run.
 
-The rate recovery invariant has a harness but no proof in ``make formal``.
-For one transmission of a code block, number the positions below Ncb that
-are not fillers in increasing order, so that they have ranks 0 to Ncb' - 1.
-Let r0 be the rank of k0, or of the first position after the filler range
-when k0 is a filler, and 0 when no rank lies at or after k0. The walk places
-the LLR with index e (e = i E/Qm + j for row i and column j) on the position
-of rank (r0 + e) mod Ncb'. Every circular-buffer position takes its LLRs
-exactly once per transmission when the following holds:
+The rate recovery invariant is stated in ranks. For one transmission of a
+code block, number the positions below Ncb that are not fillers in
+increasing order, so that they have ranks 0 to Ncb' - 1. Let r0 be the rank
+of k0, or of the first position after the filler range when k0 is a filler,
+and 0 when no rank lies at or after k0. The walk places the LLR with index
+e (e = i E/Qm + j for row i and column j) on the position of rank
+(r0 + e) mod Ncb'. Every circular-buffer position takes its LLRs exactly
+once per transmission when the following holds:
 
 - With E at most Ncb', the E ranks from r0 on, in circular order, take one
   LLR each, and every other position takes none.
@@ -633,21 +650,23 @@ exactly once per transmission when the following holds:
   buffer reads them as zero, and the combine pass writes +127, the known-zero
   value, at every filler position of the bank and the soft buffer.
 
+The first two rules are the count half of the invariant, and the last two
+are its value half. ``make formal`` proves the count half for two listed
+jobs, bounded. The value half has no proof that finishes, and the
+simulation twins check both halves on every code block of the unit and
+top-level tests.
+
 ``dv/formal/raterec/sx_rate_recovery_formal.sv`` runs the shipped
-``sx_rate_recovery`` with its setup, walk and accumulator. It offers one
-decode job with one code block from reset and plays the intake: the runs of
-the full chunks, chunk by chunk and row by row, then the partial last chunk
-on the tail channel once every run has been taken. Every valid, the
-hand-over ready and the LLR values are free, and no LLR is -128. The job is
-free and held within these sizes: Zc 2 to 8, K' and F up to 192 with the
-filler range from K' - 2 Zc, Ncb 1 to 192 with at least one non-filler
-position below it, k0 below Ncb, Qm 1, 2, 4, 6 or 8, E up to 256 and E/Qm
-below 2 Ncb'. The last limit keeps the setup on its one-subtraction row
-step. A watched rank and a watched position are free and held. The RAM
-wrapper is replaced by ``dv/formal/raterec/sx_ram_1r1w_low.sv``, which keeps
-the two lowest words of each bank (ranks up to 255) and returns free data
-for the others, so a write outside them is lost to the reads. The harness
-has two properties:
+``sx_rate_recovery`` with its setup, walk and accumulator at the package
+size. It offers one decode job with one code block from reset and plays the
+intake: the runs of the full chunks, chunk by chunk and row by row, then the
+partial last chunk on the tail channel once every run has been taken. Every
+valid, the hand-over ready and the LLR values are free, and no LLR is -128.
+A watched rank (any rank of the buffer) and a watched position are free and
+held. The RAM wrapper is replaced by
+``dv/formal/raterec/sx_ram_1r1w_low.sv``, which keeps the two lowest words
+of each bank (ranks up to 255) and returns free data for the others, so a
+write outside them is lost to the reads. The harness has three properties:
 
 - ``a_rank_count`` counts the LLRs that the add stage of either port places
   on the watched rank, in rank word zero or in its bank word, and compares
@@ -657,6 +676,95 @@ has two properties:
   lane must equal the saturated sum, in the order taken, of the LLRs whose
   index lands on the position, and zero for a filler, for a position past
   Ncb and for a position that no LLR reaches.
+- ``a_handed_by`` (with ``HANDOVER_BY`` set) requires the hand-over by a
+  given step in the traces where the intake offers the job and every run at
+  once and the combiner takes the buffer at once. It fails if the unit
+  stalls, which would otherwise leave ``a_rank_count`` unchecked within the
+  depth.
+
+By default the job is free and held within these sizes: Zc 2 to
+``ZC_LIMIT`` (8), K' + F up to ``K_LIMIT`` (192) with the filler range from
+K' - 2 Zc, Ncb 1 to ``NCB_LIMIT`` (192) with at least one non-filler
+position below it, k0 below Ncb, Qm 1, 2, 4, 6 or 8, E up to 256 and E/Qm
+below 2 Ncb'. The last limit keeps the setup on its one-subtraction row
+step. With ``JOB_TABLE`` set, the job is taken from a list in the harness
+instead, and its fields are constants, which takes the job arithmetic out of
+the search. Every listed job keeps the relations of the interface document:
+K = 22 Zc (BG1) or 10 Zc (BG2), fillers [K' - 2 Zc, K - 2 Zc), Ncb at most
+N, k0 from the rv table for Ncb, and E/Qm below 2 Ncb'. They are job
+records for the unit alone, at the smallest lifting sizes that it takes,
+and none of them comes from a transport block. Through the segmentation
+rules no transport block reaches Zc 2 (the smallest, A = 1, gives K' = 17
+and Zc 3 on BG2).
+
+.. list-table:: Listed jobs of ``dv/formal/raterec/raterec_count.sby``
+   :header-rows: 1
+
+   * - Task
+     - Job (BG, Zc, K', F, Ncb, k0, Qm, E)
+     - Ncb', r0
+     - Cases reached
+     - Earliest hand-over (step)
+     - Depth
+   * - ``job0``
+     - BG1, 3, 40, 26, 48, 39 (rv3), 1, 66
+     - 34, 0
+     - odd Zc, Ncb cut inside the filler range, k0 a filler with no rank
+       after it, E above Ncb', one full run across the wrap and a tail run
+     - 25
+     - 29
+   * - ``job1``
+     - BG1, 2, 40, 4, 132, 112 (rv3), 8, 96
+     - 128, 108
+     - Zc 2, rv3 start near Ncb, eight tail rows with row 1 across the
+       wrap, E below Ncb' (ranks 76 to 107 take none)
+     - 32
+     - 36
+   * - ``job2``
+     - BG2, 2, 12, 8, 100, 0 (rv0), 2, 80
+     - 92, 0
+     - two tail rows, E below Ncb'
+     - 26
+     - 32
+   * - ``job3``
+     - BG2, 2, 12, 8, 100, 86 (rv3), 1, 120
+     - 92, 78
+     - wrap with E above Ncb', a full run and a tail run
+     - 26
+     - 30
+   * - ``job4``
+     - BG1, 2, 30, 14, 32, 16 (rv2), 4, 120
+     - 26, 16
+     - Ncb cut inside the filler range, four to five LLRs a rank, rows
+       across the wrap
+     - 33
+     - 37
+   * - ``job5``
+     - BG2, 3, 20, 10, 150, 39 (rv1), 6, 156
+     - 140, 29
+     - odd Zc, six tail rows, E above Ncb'
+     - 30
+     - 34
+
+``make formal`` runs ``job0`` and ``job1``, which between them hold every
+case of the list except four or more LLRs a rank (``job4``). Each
+proof covers every trace from reset up to its depth for its one job: every
+watched rank, every LLR value, and every pattern of intake and combiner
+stalls that fits. The depth is the step of the earliest hand-over plus
+three, so traces with up to three stall cycles before the hand-over are
+covered. That includes, at any point of the job, a gap of zero, one or two
+cycles between two pieces on one rank word, which are the three sources of
+the add stage's base (the word in the write stage, the word written the
+cycle before, and the RAM). The earliest hand-over steps were found with a
+cover of the hand-over (``c_handed``) run by hand for each job, and
+``a_handed_by`` checks them in every run.
+
+The count proofs do not cover the value half, which is the sums, their
+order and saturation, and the combiner read path that maps positions to
+ranks and reads fillers and positions past Ncb as zero. Nor do they cover
+any job outside the list, traces longer than the depth, several code blocks
+in a row, the two intake buffers in turn, a reset during a transmission, or
+rows of 2 Ncb' or longer (the bit-serial row step).
 
 ``dv/formal/raterec/sx_raterec_setup_formal.sv`` checks the job setup
 alone by k-induction, at the package size (Zc up to 384, K up to 8,448, Ncb
@@ -670,7 +778,7 @@ two-stage row walk to the job and to the rows already written, so that the
 induction needs two steps. ``ZC_LIMIT``, ``K_LIMIT`` and ``NCB_LIMIT`` set
 smaller sizes.
 
-.. list-table:: Rate recovery searches run by hand with ``sby`` (load average about 24 on 8 cores)
+.. list-table:: Rate recovery searches run by hand with ``sby`` (load average 12 to 24 on 8 cores)
    :header-rows: 1
 
    * - Search
@@ -703,6 +811,23 @@ smaller sizes.
        k0 78, row lengths 192 and 100)
      - ``smtbmc yices``
      - passes by k-induction in 4 s
+   * - ``raterec_count.sby`` tasks ``job2`` to ``job5``
+     - ``abc bmc3``
+     - each passes at the depth of the list, in 60 to 118 s (46 to 92 s of
+       search)
+   * - count with the jobs of ``job2`` to ``job5`` and one more (BG1,
+       Zc 2, K' 40, F 4, Ncb 132, k0 112, Qm 8, E 256) in one search, the
+       job chosen freely among them, depth 40
+     - ``abc bmc3``
+     - passed step 26 after 32 s of search and step 27 after 63 s, stopped
+   * - count with the job of ``job3``, unbounded
+     - ``abc pdr``
+     - stopped without a result after about 2 minutes
+   * - value with one job as constants (BG1, Zc 2, K' 40, F 4, Ncb 132,
+       k0 112, Qm 1, E 64), depth 32
+     - ``abc bmc3``
+     - about 1.5 minutes to build the model, then step 25 passed after 63 s
+       of search and step 26 after 255 s, stopped
 
 A cover search of the harness found the first read returning at step 25,
 so no assertion of the value property can fail earlier.
@@ -728,16 +853,23 @@ concatenation (``rank_word_t'({1'b0, p_lower[0]})``), which both readings
 agree on, and the gate-level decode of a netlist with the fix passes (see
 the testbench document).
 
-None of these is in ``make formal``, because the value property fails on
-the design as it stands, and the count property and the induction step of
-the setup proof do not finish in the time that the target allows. The
-rate recovery harness does not cover several code blocks in a
-row, the two intake buffers in turn, a reset during a transmission, rows of
-2 Ncb' or longer (the bit-serial row step), or Ncb above 192. The twin
-``a_position_once`` in ``sx_rate_recovery_chk`` runs in Verilator in
-``make test-raterec`` and the top-level tests. It keeps a scoreboard of
+The value and count tasks of ``raterec_once.sby`` and the setup proof
+``raterec_setup.sby`` are not in ``make formal``, because they do not
+finish in the time that the target allows. The count proofs of
+``make formal`` stand in for the count task on their two jobs only.
+
+Two twins in ``sx_rate_recovery_chk`` run in Verilator in
+``make test-raterec`` and in the top-level tests. ``a_rank_count`` counts,
+for every rank of both intake buffers, the lanes that the add stage of
+either port places on it, and when a buffer is handed over it compares
+every rank with the count that the job's E, Ncb' and r0 give, as the count
+proofs do for one watched rank. ``a_position_once`` keeps a scoreboard of
 every code block, fed from the LLRs taken at both run ports and the job
-parameters, and checks every lane of every combiner read against it.
+parameters, and checks every lane of every combiner read against it, which
+covers the value half. To check that ``a_rank_count`` can fail, a copy of
+the checker that expects one more LLR at the rank at distance E mod Ncb'
+was built and run on the ``random_stalls`` case of ``make test-raterec``,
+and the assertion failed in that case.
 
 The output order harness runs the packet sender behind its job and message
 queues, built as in ``sx_crc_output``, which places each message behind the
