@@ -61,7 +61,8 @@ module sx_rate_recovery_chk
     input lane_mask_t [ACCUM_PORTS-1:0]                 stage_zero_mask,
     input logic       [ACCUM_PORTS-1:0][IBUF_BANKS-1:0] stage_en,
     input bank_addr_t [ACCUM_PORTS-1:0][IBUF_BANKS-1:0] stage_addr,
-    input lane_mask_t [ACCUM_PORTS-1:0][IBUF_BANKS-1:0] stage_mask
+    input lane_mask_t [ACCUM_PORTS-1:0][IBUF_BANKS-1:0] stage_mask,
+    input rank_maps_t                                   rank_map
 );
 
   logic [IBUF_BUFFERS-1:0] handed;
@@ -287,6 +288,32 @@ module sx_rate_recovery_chk
   a_position_once :
   assert property (@(posedge clk) disable iff (!rst_n) read_check |-> (rd_data == read_expected));
 
+  // Every lane of a combiner read that holds a filler position or a position
+  // at or past Ncb reads zero
+  rank_map_t read_map_pipe[2];
+  logic      filler_ok;
+
+  always_ff @(posedge clk) begin
+    read_map_pipe[0] <= rank_map[rd_buffer];
+    read_map_pipe[1] <= read_map_pipe[0];
+  end
+
+  always_comb begin
+    filler_ok = 1'b1;
+    for (int lane = 0; lane < SB_POS_PER_BEAT; lane++) begin
+      int position;
+      position = int'(read_word_pipe[1]) * SB_POS_PER_BEAT + lane;
+      if (((position >= int'(read_map_pipe[1].ncb)) ||
+           ((position >= int'(read_map_pipe[1].fill_start)) &&
+            (position < int'(read_map_pipe[1].fill_end)))) && (rd_data[lane] != '0)) begin
+        filler_ok = 1'b0;
+      end
+    end
+  end
+
+  a_filler_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) read_check |-> filler_ok);
+
   // Count the LLRs that the add stage of either port places on each rank of
   // each buffer, and compare every rank with the walk when the buffer is
   // handed over. A rank below Ncb' at circular distance d from the first rank
@@ -455,5 +482,6 @@ bind sx_rate_recovery sx_rate_recovery_chk u_sx_rate_recovery_chk (
     .stage_zero_mask   (u_accum.c_zero_mask),
     .stage_en          (u_accum.c_en),
     .stage_addr        (u_accum.c_addr),
-    .stage_mask        (u_accum.c_mask)
+    .stage_mask        (u_accum.c_mask),
+    .rank_map          (rank_map)
 );
