@@ -492,7 +492,7 @@ proof holds for every trace from reset up to the depth given.
      - DEPTH 1, 2, 3 and 4, WIDTH 2
      - prove (PDR)
      - unbounded
-     - 0 to 2 each
+     - 1 to 2 each
      - ``a_fifo_order``, ``a_fifo_kept``, ``a_fifo_count`` (``test-common``,
        and every unit test that binds the FIFO checker)
    * - A job handle is given out only while free and freed only while held
@@ -518,7 +518,7 @@ proof holds for every trace from reset up to the depth given.
      - SB_SLOT_BUFFERS 24, SB_READS_OUT 16
      - prove (k-induction)
      - 2
-     - 23
+     - 25
      - ``a_read_lands_reserved`` (``test-harq``)
    * - An epoch commits only after a passing sweep that started after the
        epoch closed and after its last writeback
@@ -526,7 +526,7 @@ proof holds for every trace from reset up to the depth given.
      - EPOCHS_OPEN_MAX 4
      - bounded
      - 16
-     - 15
+     - 18
      - ``a_commit_qualified`` (``test-online``)
    * - Every decoded result of an aborted epoch leaves ahead of the abort
        message: when an abort message leaves, no decoded job of an epoch in
@@ -544,7 +544,7 @@ proof holds for every trace from reset up to the depth given.
      - package size
      - prove (k-induction)
      - 2
-     - 60
+     - 63
      - ``a_syndrome_ok_clean`` (``test-seq``)
    * - The shifter is a bijection on the first Zc lanes: output lane z of a
        full-width column takes input lane (z + rotate) mod Zc, both on the
@@ -554,7 +554,7 @@ proof holds for every trace from reset up to the depth given.
        full-width repair map
      - bounded
      - 7
-     - 152
+     - 171
      - ``a_bijection`` (``test-shift``)
    * - Every rank of the circular buffer has taken exactly its LLRs when
        rate recovery hands the buffer over: floor(E / Ncb') LLRs, one more
@@ -564,15 +564,23 @@ proof holds for every trace from reset up to the depth given.
        Qm 1, E 66; ``job1``: BG1, Zc 2, Ncb 132, Qm 8, E 96)
      - bounded
      - 29 (``job0``), 36 (``job1``)
-     - 46 (``job0``), 77 (``job1``)
+     - 42 (``job0``), 82 (``job1``)
      - ``a_rank_count`` (``test-raterec``)
+   * - Every lane of a combiner read that holds a filler position or a
+       position at or past Ncb reads zero
+     - ``sx_raterec_accum``
+     - package size, any rank map that the setup forms
+     - prove (k-induction)
+     - 3
+     - 14
+     - ``a_filler_zero`` (``test-raterec``)
 
 The times are those of ``taskset -c 0,1 make formal`` on a machine shared
-with other jobs (load average 9 to 14 on 8 cores). The whole target took
-226 s on those two cores and 427 s of CPU time. The shift network proof
-took 152 s of it on one core, the two rate recovery proofs ran one after the
-other on the second core (123 s), and the other proofs ran on whichever
-core was free.
+with other jobs (load average 8 to 11 on 8 cores). The whole target took
+248 s on those two cores and 488 s of CPU time. The shift network proof
+took 171 s of it on one core, the two rate recovery count proofs ran one
+after the other on the second core (124 s), and the other proofs ran on
+whichever core was free.
 
 The DMA harness models the memory (read data only for an accepted read,
 16 beats to a burst, the last one marked) and the combine pass (a slot
@@ -652,9 +660,10 @@ once per transmission when the following holds:
 
 The first two rules are the count half of the invariant, and the last two
 are its value half. ``make formal`` proves the count half for two listed
-jobs, bounded. The value half has no proof that finishes, and the
-simulation twins check both halves on every code block of the unit and
-top-level tests.
+jobs, bounded, and of the value half only that the intake buffer reads
+fillers and positions past Ncb as zero, unbounded. The sums have no proof
+that finishes, and the simulation twins check both halves on every code
+block wherever the checker is bound.
 
 ``dv/formal/raterec/sx_rate_recovery_formal.sv`` runs the shipped
 ``sx_rate_recovery`` with its setup, walk and accumulator at the package
@@ -703,7 +712,7 @@ and Zc 3 on BG2).
    * - Task
      - Job (BG, Zc, K', F, Ncb, k0, Qm, E)
      - Ncb', r0
-     - Cases reached
+     - Cases
      - Earliest hand-over (step)
      - Depth
    * - ``job0``
@@ -748,11 +757,12 @@ and Zc 3 on BG2).
 
 ``make formal`` runs ``job0`` and ``job1``, which between them hold every
 case of the list except four or more LLRs a rank (``job4``). Each
-proof covers every trace from reset up to its depth for its one job: every
-watched rank, every LLR value, and every pattern of intake and combiner
-stalls that fits. The depth is the step of the earliest hand-over plus
-three, so traces with up to three stall cycles before the hand-over are
-covered. That includes, at any point of the job, a gap of zero, one or two
+proof covers every trace from reset up to its depth for its one job, with
+every watched rank and every pattern of intake and combiner stalls that
+fits. A search of depth d checks steps 0 to d - 1, and the last step
+checked is the earliest hand-over plus three (plus five for ``job2``), so
+traces with up to three stall cycles before the hand-over are covered.
+That includes, at any point of the job, a gap of zero, one or two
 cycles between two pieces on one rank word, which are the three sources of
 the add stage's base (the word in the write stage, the word written the
 cycle before, and the RAM). The earliest hand-over steps were found with a
@@ -765,6 +775,20 @@ ranks and reads fillers and positions past Ncb as zero. Nor do they cover
 any job outside the list, traces longer than the depth, several code blocks
 in a row, the two intake buffers in turn, a reset during a transmission, or
 rows of 2 Ncb' or longer (the bit-serial row step).
+
+``dv/formal/raterec/sx_raterec_read_formal.sv`` proves the zero reads of
+the combiner port on ``sx_raterec_accum`` alone, by k-induction
+(``raterec_read.sby``). Each buffer has a rank map as the setup forms it
+(no filler below Ncb, or a filler range that starts below Ncb and may run
+past it, Ncb up to 25,344), held while the combiner reads. Pieces, releases
+and the RAM data are free, and so is the state that the induction starts
+from, which covers every content of the buffer and its valid flags. Two
+cycles after a read of any word of either buffer, every lane whose position
+is a filler or lies at or past Ncb must read zero. The proof says nothing
+about the other lanes, which the value task and ``a_position_once`` check.
+When the harness was changed by hand to ask for zero also at the first
+position after the filler range, the induction step failed, so the check is
+not empty.
 
 ``dv/formal/raterec/sx_raterec_setup_formal.sv`` checks the job setup
 alone by k-induction, at the package size (Zc up to 384, K up to 8,448, Ncb
@@ -856,10 +880,14 @@ the testbench document).
 The value and count tasks of ``raterec_once.sby`` and the setup proof
 ``raterec_setup.sby`` are not in ``make formal``, because they do not
 finish in the time that the target allows. The count proofs of
-``make formal`` stand in for the count task on their two jobs only.
+``make formal`` stand in for the count task on their two jobs only, and the
+zero-read proof stands in for the filler and past-Ncb lanes of the value
+task.
 
-Two twins in ``sx_rate_recovery_chk`` run in Verilator in
-``make test-raterec`` and in the top-level tests. ``a_rank_count`` counts,
+Three twins in ``sx_rate_recovery_chk`` run in Verilator in
+``make test-raterec`` and in the top-level tests. ``a_filler_zero`` checks
+the zero lanes of every combiner read against the rank map of its buffer,
+as the zero-read proof does. ``a_rank_count`` counts,
 for every rank of both intake buffers, the lanes that the add stage of
 either port places on it, and when a buffer is handed over it compares
 every rank with the count that the job's E, Ncb' and r0 give, as the count
@@ -869,7 +897,9 @@ parameters, and checks every lane of every combiner read against it, which
 covers the value half. To check that ``a_rank_count`` can fail, a copy of
 the checker that expects one more LLR at the rank at distance E mod Ncb'
 was built and run on the ``random_stalls`` case of ``make test-raterec``,
-and the assertion failed in that case.
+and the assertion failed in that case. A copy that asks ``a_filler_zero``
+for zero also at the first position after the filler range failed in the
+same case.
 
 The output order harness runs the packet sender behind its job and message
 queues, built as in ``sx_crc_output``, which places each message behind the

@@ -3,8 +3,8 @@
 # buffer over (see the formal section of doc/verification.rst). Each task runs
 # one job of the list in sx_rate_recovery_formal.sv, with the job's fields as
 # constants, the shipped setup, walk and accumulator, and no datapath. The
-# depth is the step of the earliest hand-over plus three cycles. make formal
-# runs job0 and job1; the others are run by hand.
+# last step checked is the earliest hand-over plus three cycles (plus five
+# for job2). make formal runs job0 and job1, and the others are run by hand.
 
 [tasks]
 job0
