@@ -852,6 +852,9 @@ smaller sizes.
      - ``abc bmc3``
      - about 1.5 minutes to build the model, then step 25 passed after 63 s
        of search and step 26 after 255 s, stopped
+   * - value with the job of ``job0``, depth 28
+     - ``smtbmc bitwuzla``
+     - the solver ran out of its 3 GB memory limit after 88 s
 
 A cover search of the harness found the first read returning at step 25,
 so no assertion of the value property can fail earlier.
