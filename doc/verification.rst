@@ -692,8 +692,8 @@ write outside them is lost to the reads. The harness has three properties:
   depth.
 
 By default the job is free and held within these sizes: Zc 2 to
-``ZC_LIMIT`` (8), K' + F up to ``K_LIMIT`` (192) with the filler range from
-K' - 2 Zc, Ncb 1 to ``NCB_LIMIT`` (192) with at least one non-filler
+``ZC_LIMIT`` (8), K' and F each up to ``K_LIMIT`` (192) with the filler
+range from K' - 2 Zc, Ncb 1 to ``NCB_LIMIT`` (192) with at least one non-filler
 position below it, k0 below Ncb, Qm 1, 2, 4, 6 or 8, E up to 256 and E/Qm
 below 2 Ncb'. The last limit keeps the setup on its one-subtraction row
 step. With ``JOB_TABLE`` set, the job is taken from a list in the harness
@@ -856,8 +856,11 @@ smaller sizes.
      - ``smtbmc bitwuzla``
      - the solver ran out of its 3 GB memory limit after 88 s
 
-A cover search of the harness found the first read returning at step 25,
-so no assertion of the value property can fail earlier.
+Except for the rows of ``raterec_setup.sby`` and of the ``raterec_count.sby``
+tasks, these searches ran on earlier copies of
+``sx_rate_recovery_formal.sv``, which watched only ranks below 192. A
+cover search of such a copy with free jobs found the first read returning
+at step 25, so no assertion of the value property can fail earlier.
 
 The failing value search was a real disagreement between the tools.
 ``sx_raterec_accum`` formed the bank 0 address of a combiner read as

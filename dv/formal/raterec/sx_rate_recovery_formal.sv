@@ -396,7 +396,7 @@ module sx_rate_recovery_formal
     end
     assume ((zc >= ZC_W'(2)) && (zc <= ZC_W'(ZC_LIMIT)));
     assume ((kprime >= KP_W'({zc, 1'b0})) && (kprime <= KP_W'(K_LIMIT)));
-    assume ((filler <= KP_W'(K_LIMIT)) && ((kprime + filler) <= KP_W'(K_LIMIT)));
+    assume (filler <= KP_W'(K_LIMIT));
     assume ((ncb != '0) && (ncb <= pos_t'(NCB_LIMIT)));
     assume (k0 < ncb);
     assume (ncb_eff != '0);
