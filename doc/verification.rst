@@ -698,7 +698,7 @@ position below it, k0 below Ncb, Qm 1, 2, 4, 6 or 8, E up to 256 and E/Qm
 below 2 Ncb'. The last limit keeps the setup on its one-subtraction row
 step. With ``JOB_TABLE`` set, the job is taken from a list in the harness
 instead, and its fields are constants, which takes the job arithmetic out of
-the search. Every listed job keeps the relations of the interface document:
+the search. ``FREE_K0`` leaves k0 of a listed job free below Ncb. Every listed job keeps the relations of the interface document:
 K = 22 Zc (BG1) or 10 Zc (BG2), fillers [K' - 2 Zc, K - 2 Zc), Ncb at most
 N, k0 from the rv table for Ncb, and E/Qm below 2 Ncb'. They are job
 records for the unit alone, at the smallest lifting sizes that it takes,
@@ -852,6 +852,11 @@ smaller sizes.
      - ``abc bmc3``
      - about 1.5 minutes to build the model, then step 25 passed after 63 s
        of search and step 26 after 255 s, stopped
+   * - count with the job of ``job1`` but k0 free below Ncb
+       (``FREE_K0``), depth 36
+     - ``abc bmc3``
+     - step 32 passed after 82 s of search and step 33 after 417 s,
+       stopped at step 34 after 15 minutes
    * - value with the job of ``job0``, depth 28
      - ``smtbmc bitwuzla``
      - the solver ran out of its 3 GB memory limit after 88 s

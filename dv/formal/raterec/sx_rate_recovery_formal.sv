@@ -14,7 +14,8 @@ module sx_rate_recovery_formal
     parameter bit JOB_TABLE   = 1'b0,
     parameter int JOB_FIRST   = 0,
     parameter int JOB_LAST    = 0,
-    parameter int HANDOVER_BY = 0
+    parameter int HANDOVER_BY = 0,
+    parameter bit FREE_K0     = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -125,7 +126,7 @@ module sx_rate_recovery_formal
   assign kprime  = JOB_TABLE ? picked.kprime : free_kprime;
   assign filler  = JOB_TABLE ? picked.filler : free_filler;
   assign ncb     = JOB_TABLE ? picked.ncb : free_ncb;
-  assign k0      = JOB_TABLE ? picked.k0 : free_k0;
+  assign k0      = (JOB_TABLE && !FREE_K0) ? picked.k0 : free_k0;
   assign qm      = JOB_TABLE ? picked.qm : free_qm;
   assign row_len = JOB_TABLE ? picked.row_len : free_row_len;
 
