@@ -509,7 +509,7 @@ proof holds for every trace from reset up to the depth given.
      - SLOTS 256
      - prove (k-induction)
      - 2
-     - 14
+     - 15
      - ``a_flip_after_commit`` (``test-harq``)
    * - Soft-buffer read data lands only in a slot buffer that was reserved
        when its read issued and that the combine pass has not taken yet, so
@@ -518,7 +518,7 @@ proof holds for every trace from reset up to the depth given.
      - SB_SLOT_BUFFERS 24, SB_READS_OUT 16
      - prove (k-induction)
      - 2
-     - 25
+     - 26
      - ``a_read_lands_reserved`` (``test-harq``)
    * - An epoch commits only after a passing sweep that started after the
        epoch closed and after its last writeback
@@ -526,7 +526,7 @@ proof holds for every trace from reset up to the depth given.
      - EPOCHS_OPEN_MAX 4
      - bounded
      - 16
-     - 18
+     - 16
      - ``a_commit_qualified`` (``test-online``)
    * - Every decoded result of an aborted epoch leaves ahead of the abort
        message: when an abort message leaves, no decoded job of an epoch in
@@ -536,7 +536,7 @@ proof holds for every trace from reset up to the depth given.
      - package size, behind the job and message queues of the output unit
      - bounded
      - 11
-     - 57
+     - 52
      - ``a_abort_after_results`` (``test-out``)
    * - A zero syndrome is reported only for an iteration or read-only pass
        whose layers all passed their parity check
@@ -544,7 +544,7 @@ proof holds for every trace from reset up to the depth given.
      - package size
      - prove (k-induction)
      - 2
-     - 63
+     - 72
      - ``a_syndrome_ok_clean`` (``test-seq``)
    * - The shifter is a bijection on the first Zc lanes: output lane z of a
        full-width column takes input lane (z + rotate) mod Zc, both on the
@@ -554,7 +554,7 @@ proof holds for every trace from reset up to the depth given.
        full-width repair map
      - bounded
      - 7
-     - 171
+     - 151
      - ``a_bijection`` (``test-shift``)
    * - Every rank of the circular buffer has taken exactly its LLRs when
        rate recovery hands the buffer over: floor(E / Ncb') LLRs, one more
@@ -564,7 +564,7 @@ proof holds for every trace from reset up to the depth given.
        Qm 1, E 66; ``job1``: BG1, Zc 2, Ncb 132, Qm 8, E 96)
      - bounded
      - 29 (``job0``), 36 (``job1``)
-     - 42 (``job0``), 82 (``job1``)
+     - 38 (``job0``), 59 (``job1``)
      - ``a_rank_count`` (``test-raterec``)
    * - Every lane of a combiner read that holds a filler position or a
        position at or past Ncb reads zero
@@ -572,14 +572,14 @@ proof holds for every trace from reset up to the depth given.
      - package size, any rank map that the setup forms
      - prove (k-induction)
      - 3
-     - 14
+     - 12
      - ``a_filler_zero`` (``test-raterec``)
 
 The times are those of ``taskset -c 0,1 make formal`` on a machine shared
-with other jobs (load average 8 to 11 on 8 cores). The whole target took
-248 s on those two cores and 488 s of CPU time. The shift network proof
-took 171 s of it on one core, the two rate recovery count proofs ran one
-after the other on the second core (124 s), and the other proofs ran on
+with other jobs (load average 10 to 13 on 8 cores). The whole target took
+223 s on those two cores and 436 s of CPU time. The shift network proof
+took 151 s of it on one core, the two rate recovery count proofs ran one
+after the other on the second core (97 s), and the other proofs ran on
 whichever core was free.
 
 The DMA harness models the memory (read data only for an accepted read,
