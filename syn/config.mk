@@ -56,3 +56,14 @@ export CORE_UTILIZATION       = 25
 export GPL_ROUTABILITY_DRIVEN = 0
 export GPL_TIMING_DRIVEN      = 0
 endif
+
+# LLR intake bit-plane part
+# The core is made larger and the cells spread thinner than the shared
+# setting gives, because the first run at 35 % utilization still had 295
+# violations in the third iteration of detailed routing after 2 h 32 min.
+# The row gather reads across every slot of a chunk, so its nets are long and
+# crowd the routing over the store.
+ifeq ($(SX_PNR_NICKNAME),sx_llr_intake_part)
+export CORE_UTILIZATION = 25
+export PLACE_DENSITY    = 0.40
+endif
