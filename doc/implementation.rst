@@ -1184,15 +1184,15 @@ cells' own area. Run time and peak memory are those of the whole flow
      - 6.2 GB
      - passed
    * - ``sx_np_lane``
-     - 1,542
+     - 1,702
      - 0
-     - 193
-     - 518
-     - 247.1 / 444.9
-     - 62.0 / 37.1
+     - 209
+     - 558
+     - 254.1 / 444.9
+     - 54.3 / 34.9
      - 0
-     - 5 min
-     - 1.8 GB
+     - 12 min
+     - 1.56 GB
      - passed
    * - ``sx_shift_group_part``
      - 9,525
@@ -1323,11 +1323,13 @@ and its worst hold path at WC from the input ``lane_test_resp_data[65]`` into
 the sweep's signature register. The flow's own final report gives the same WC setup
 slack (1,138.56 ps).
 
-The node-processor lane routed in four iterations (379, 65, 43 and 0
-violations). Its worst setup path at WC runs through the lane from the input
-``store_slot[1]`` to the output ``store_state[12]``, which has 600 ps of the
-port budget, and its worst hold path at BC stays inside the lane, from
-``q_value[7]`` to ``last_q[7]``.
+The node-processor lane was laid out again on the current RTL, with two
+cores beside two other layouts at a load of about 17. It routed in four
+iterations (324, 54, 33 and 0 violations). Its worst setup path at WC runs
+through the lane from the input ``store_slot[0]`` to the output
+``store_state[8]``, which has 600 ps of the port budget, and its worst hold
+path at BC stays inside the lane, from ``q_value[5]`` to ``last_q[5]``. The
+earlier layout, on an older RTL, had 1,542 cells.
 
 The shift group part has every net routed after seven router iterations
 (4,335, 999, 755, 25, 7, 7 and 0 violations), which took 26 minutes at a
