@@ -1283,16 +1283,16 @@ cells' own area. Run time and peak memory are those of the whole flow
      - 5.1 GB
      - killed in detailed routing
    * - ``sx_llr_intake_part``
-     - 21,268 after synthesis
+     - 20,626
      - 0
-     - not reached
-     - 7,479
-     - 394.5 / not reported, after global routing
-     - not reported
-     - not reached
-     - 2 h 32 min
-     - 7.6 GB
-     - killed in detailed routing
+     - 2,664
+     - 10,482
+     - 367.5 / 483.3
+     - 56.6 / 46.5
+     - 0
+     - 61 min
+     - 8.18 GB
+     - passed
    * - ``sx_harq_plan_part``
      - 14,599
      - 0
@@ -1310,10 +1310,23 @@ the first optimization iteration of detailed routing, while the machine as a
 whole was short of memory. Its worst path after global routing runs from
 ``apb_paddr`` through the address decode of the pass-through to the core in
 ``sx_front_ring_regs`` to ``core_pwdata``, a path from port to port with 600
-ps of the port budget. The intake part was killed the same way in the third
-optimization iteration of detailed routing, with 295 violations left at 90 %
-of it, after 2 h 32 min at a peak of 7.6 GB, and was not resumed. The HARQ
-planner part and the rate recovery's job setup pass with every net routed.
+ps of the port budget. The HARQ planner part and the rate recovery's job
+setup pass with every net routed.
+
+The first layout of the intake part, at 35 % utilization (core 7,479 µm²),
+was killed the same way in the third optimization iteration of detailed
+routing, with 295 violations left at 90 % of it, after 2 h 32 min at a peak
+of 7.6 GB. The second ran with a core at 25 % utilization and a place
+density of 0.40 (core 10,482 µm²), set in the part's own block of
+``syn/config.mk``, with three cores under a reservation of 11 GB. Global
+routing then used 13.4 % of the routing resources with no overflow, and the
+router finished in seven iterations (6,385, 960, 691, 18, 2, 2 and 0
+violations) and 34 minutes, at a peak of 8,374 MB in the router's log. Its
+worst setup path at both corners runs from the input ``rst_n`` to the output
+``llr_in_tready``, a path through the part with 600 ps of budget. Its worst hold path at WC runs
+from the input ``llr_in_bits[61]`` into the beat FIFO, and the one at BC
+stays inside the intake, from the lane count of a partial last chunk
+(``tail``) into the chunk metadata of ``sx_intake_chunks``.
 
 ``sx_online_test`` has every net routed. The router needed five iterations
 (4,160, 617, 440, 2 and 0 violations) and 38 minutes, at a peak of 6.2 GB.
@@ -1837,13 +1850,13 @@ Not run
 
 These checks of the layout were not run or have no result:
 
-- Eight layouts pass ``make pnr``: ``sx_online_test``, the node-processor
+- Nine layouts pass ``make pnr``: ``sx_online_test``, the node-processor
   lane, the shift group part, the layer walk part, the output sender part,
-  the job delivery part, the job setup of ``sx_rate_recovery`` and the HARQ
-  planner part. The node-processor group part, the store bank part, the
-  intake part and the lookaside front part have not finished (see Layout
-  above). For the array, the store and the intake, routing completion,
-  router DRC and slack on a layout have not been measured.
+  the job delivery part, the job setup of ``sx_rate_recovery``, the HARQ
+  planner part and the intake part. The node-processor group part, the
+  store bank part and the lookaside front part have not finished (see
+  Layout above). For the array and the store, routing completion, router
+  DRC and slack on a layout have not been measured.
 - The accumulation of ``sx_rate_recovery``, the combine pass, context
   table, soft-buffer DMA and column staging of ``sx_harq_combiner``, and
   ``sx_intake_dma`` and ``sx_out_dma`` of the lookaside glue have not been
