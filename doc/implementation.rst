@@ -302,8 +302,17 @@ UNIT=sx_job_front``.
        ``sx_front_deliver`` 9,000
 
 The layer-order ROM and the gather are each larger than a part, and neither
-has a parameter that makes it smaller without changing its structure, so
-neither is laid out.
+has a parameter that makes it smaller without changing its structure. Both
+have flat ports and registered outputs, so each can be laid out whole, as it
+is, with 11 GB reserved::
+
+   nice make pnr PNR_UNIT=sx_layer_rom PNR_CORES=3
+   nice make pnr PNR_UNIT=sx_out_gather PNR_CORES=3
+
+Synthesized alone and flattened (``syn/synth.py unit``, as ``make synth``
+runs a unit), the ROM maps to 25,650 cells (2,550 µm²) with an estimated
+worst setup slack of 1,168.1 ps at the slow corner, and the gather to 22,861
+cells (3,134 µm²) with 1,599.8 ps. Neither has been laid out.
 
 .. list-table::
    :header-rows: 1

@@ -67,12 +67,3 @@ ifeq ($(SX_PNR_NICKNAME),sx_llr_intake_part)
 export CORE_UTILIZATION = 25
 export PLACE_DENSITY    = 0.40
 endif
-
-# Output gather
-# The cells are spread as thinly as in the intake part, because the rotate
-# and the group select cross all 384 lanes and crowd the routing in the same
-# way.
-ifeq ($(SX_PNR_NICKNAME),sx_out_gather)
-export CORE_UTILIZATION = 25
-export PLACE_DENSITY    = 0.40
-endif
