@@ -376,8 +376,7 @@ cells (3,134 µm²) with 1,599.8 ps. Neither has been laid out.
        ``sx_front_calc_split`` and ``sx_front_calc_lift``, with their
        dividers and multipliers)
      - the offset and cover stages, whose input (the work record after the
-       lifting stage) is a port, and every other module of the unit. The part
-       has not been laid out.
+       lifting stage) is a port, and every other module of the unit
    * - ``sx_llr_intake_part``
      - ``sx_llr_intake`` (8 bit planes)
      - the whole ``sx_llr_intake``, splitter, job and beat FIFOs and chunk
@@ -1313,6 +1312,17 @@ cells' own area. Run time and peak memory are those of the whole flow
      - 51 min
      - 5.8 GB
      - passed
+   * - ``sx_front_calc_part``
+     - 6,889
+     - 0
+     - 1,038
+     - 2,870
+     - 1,354.9 / 1,590.3
+     - 59.7 / 44.9
+     - 0
+     - 17 min
+     - 2.95 GB
+     - passed
 
 The lookaside front part was killed by the kernel's out-of-memory handler in
 the first optimization iteration of detailed routing, while the machine as a
@@ -1422,8 +1432,16 @@ register at BC.
 The job delivery part routed in seven iterations, starting from 3,756
 violations, in 47 minutes at a peak of 5.7 GB, and meets timing at both
 corners with every net routed. Its worst setup path runs from a ``taken``
-register to the output ``taken_all``. The job calculator part
-(``sx_front_calc_part``, 6,872 cells in synthesis) has not been laid out.
+register to the output ``taken_all``.
+
+The job calculator part ran with two cores under a reservation of 8 GB, with
+the shared settings. It routed in four iterations (1,592, 167, 90 and 0
+violations) and 10 minutes, at a peak of 3,017 MB in the router's log. Its
+worst setup path at both corners runs from the input ``in_valid`` into the
+work register of the segmentation stage, and its worst hold path at WC from
+the input ``in_job[253]`` into the same register. At BC the worst hold path
+stays inside the split stage, from the overflow flag of its LBRM divider
+(``u_lbrm_divider``) to its work register.
 
 Intake and rate recovery
 ------------------------
@@ -1859,10 +1877,10 @@ Not run
 
 These checks of the layout were not run or have no result:
 
-- Nine layouts pass ``make pnr``: ``sx_online_test``, the node-processor
+- Ten layouts pass ``make pnr``: ``sx_online_test``, the node-processor
   lane, the shift group part, the layer walk part, the output sender part,
-  the job delivery part, the job setup of ``sx_rate_recovery``, the HARQ
-  planner part and the intake part. The node-processor group part, the
+  the job delivery part, the job calculator part, the job setup of
+  ``sx_rate_recovery``, the HARQ planner part and the intake part. The node-processor group part, the
   store bank part and the lookaside front part have not finished (see
   Layout above). For the array and the store, routing completion, router
   DRC and slack on a layout have not been measured.
