@@ -304,7 +304,7 @@ UNIT=sx_job_front``.
 The layer-order ROM and the gather are each larger than a part, and neither
 has a parameter that makes it smaller without changing its structure. Both
 have flat ports and registered outputs, so each can be laid out whole, as it
-is, with 11 GB reserved::
+is::
 
    nice make pnr PNR_UNIT=sx_layer_rom PNR_CORES=3
    nice make pnr PNR_UNIT=sx_out_gather PNR_CORES=3
