@@ -302,8 +302,17 @@ UNIT=sx_job_front``.
        ``sx_front_deliver`` 9,000
 
 The layer-order ROM and the gather are each larger than a part, and neither
-has a parameter that makes it smaller without changing its structure, so
-neither is laid out.
+has a parameter that makes it smaller without changing its structure. Both
+have flat ports and registered outputs, so each can be laid out whole, as it
+is::
+
+   nice make pnr PNR_UNIT=sx_layer_rom PNR_CORES=3
+   nice make pnr PNR_UNIT=sx_out_gather PNR_CORES=3
+
+Synthesized alone and flattened (``syn/synth.py unit``, as ``make synth``
+runs a unit), the ROM maps to 25,650 cells (2,550 µm²) with an estimated
+worst setup slack of 1,168.1 ps at the slow corner, and the gather to 22,861
+cells (3,134 µm²) with 1,599.8 ps. Neither has been laid out.
 
 .. list-table::
    :header-rows: 1
@@ -367,8 +376,7 @@ neither is laid out.
        ``sx_front_calc_split`` and ``sx_front_calc_lift``, with their
        dividers and multipliers)
      - the offset and cover stages, whose input (the work record after the
-       lifting stage) is a port, and every other module of the unit. The part
-       has not been laid out.
+       lifting stage) is a port, and every other module of the unit
    * - ``sx_llr_intake_part``
      - ``sx_llr_intake`` (8 bit planes)
      - the whole ``sx_llr_intake``, splitter, job and beat FIFOs and chunk
@@ -1184,15 +1192,15 @@ cells' own area. Run time and peak memory are those of the whole flow
      - 6.2 GB
      - passed
    * - ``sx_np_lane``
-     - 1,542
+     - 1,702
      - 0
-     - 193
-     - 518
-     - 247.1 / 444.9
-     - 62.0 / 37.1
+     - 209
+     - 558
+     - 254.1 / 444.9
+     - 54.3 / 34.9
      - 0
-     - 5 min
-     - 1.8 GB
+     - 12 min
+     - 1.56 GB
      - passed
    * - ``sx_shift_group_part``
      - 9,525
@@ -1283,16 +1291,16 @@ cells' own area. Run time and peak memory are those of the whole flow
      - 5.1 GB
      - killed in detailed routing
    * - ``sx_llr_intake_part``
-     - 21,268 after synthesis
+     - 20,626
      - 0
-     - not reached
-     - 7,479
-     - 394.5 / not reported, after global routing
-     - not reported
-     - not reached
-     - 2 h 32 min
-     - 7.6 GB
-     - killed in detailed routing
+     - 2,664
+     - 10,482
+     - 367.5 / 483.3
+     - 56.6 / 46.5
+     - 0
+     - 61 min
+     - 8.18 GB
+     - passed
    * - ``sx_harq_plan_part``
      - 14,599
      - 0
@@ -1304,16 +1312,40 @@ cells' own area. Run time and peak memory are those of the whole flow
      - 51 min
      - 5.8 GB
      - passed
+   * - ``sx_front_calc_part``
+     - 6,889
+     - 0
+     - 1,038
+     - 2,870
+     - 1,354.9 / 1,590.3
+     - 59.7 / 44.9
+     - 0
+     - 17 min
+     - 2.95 GB
+     - passed
 
 The lookaside front part was killed by the kernel's out-of-memory handler in
 the first optimization iteration of detailed routing, while the machine as a
 whole was short of memory. Its worst path after global routing runs from
 ``apb_paddr`` through the address decode of the pass-through to the core in
 ``sx_front_ring_regs`` to ``core_pwdata``, a path from port to port with 600
-ps of the port budget. The intake part was killed the same way in the third
-optimization iteration of detailed routing, with 295 violations left at 90 %
-of it, after 2 h 32 min at a peak of 7.6 GB, and was not resumed. The HARQ
-planner part and the rate recovery's job setup pass with every net routed.
+ps of the port budget. The HARQ planner part and the rate recovery's job
+setup pass with every net routed.
+
+The first layout of the intake part, at 35 % utilization (core 7,479 µm²),
+was killed the same way in the third optimization iteration of detailed
+routing, with 295 violations left at 90 % of it, after 2 h 32 min at a peak
+of 7.6 GB. The second ran with a core at 25 % utilization and a place
+density of 0.40 (core 10,482 µm²), set in the part's own block of
+``syn/config.mk``, with three cores under a reservation of 11 GB. Global
+routing then used 13.4 % of the routing resources with no overflow, and the
+router finished in seven iterations (6,385, 960, 691, 18, 2, 2 and 0
+violations) and 34 minutes, at a peak of 8,374 MB in the router's log. Its
+worst setup path at both corners runs from the input ``rst_n`` to the output
+``llr_in_tready``, a path through the part with 600 ps of budget. Its worst hold path at WC runs
+from the input ``llr_in_bits[61]`` into the beat FIFO, and the one at BC
+stays inside the intake, from the lane count of a partial last chunk
+(``tail``) into the chunk metadata of ``sx_intake_chunks``.
 
 ``sx_online_test`` has every net routed. The router needed five iterations
 (4,160, 617, 440, 2 and 0 violations) and 38 minutes, at a peak of 6.2 GB.
@@ -1323,11 +1355,13 @@ and its worst hold path at WC from the input ``lane_test_resp_data[65]`` into
 the sweep's signature register. The flow's own final report gives the same WC setup
 slack (1,138.56 ps).
 
-The node-processor lane routed in four iterations (379, 65, 43 and 0
-violations). Its worst setup path at WC runs through the lane from the input
-``store_slot[1]`` to the output ``store_state[12]``, which has 600 ps of the
-port budget, and its worst hold path at BC stays inside the lane, from
-``q_value[7]`` to ``last_q[7]``.
+The node-processor lane was laid out again on the current RTL, with two
+cores beside two other layouts at a load of about 17. It routed in four
+iterations (324, 54, 33 and 0 violations). Its worst setup path at WC runs
+through the lane from the input ``store_slot[0]`` to the output
+``store_state[8]``, which has 600 ps of the port budget, and its worst hold
+path at BC stays inside the lane, from ``q_value[5]`` to ``last_q[5]``. The
+earlier layout, on an older RTL, had 1,542 cells.
 
 The shift group part has every net routed after seven router iterations
 (4,335, 999, 755, 25, 7, 7 and 0 violations), which took 26 minutes at a
@@ -1398,8 +1432,16 @@ register at BC.
 The job delivery part routed in seven iterations, starting from 3,756
 violations, in 47 minutes at a peak of 5.7 GB, and meets timing at both
 corners with every net routed. Its worst setup path runs from a ``taken``
-register to the output ``taken_all``. The job calculator part
-(``sx_front_calc_part``, 6,872 cells in synthesis) has not been laid out.
+register to the output ``taken_all``.
+
+The job calculator part ran with two cores under a reservation of 8 GB, with
+the shared settings. It routed in four iterations (1,592, 167, 90 and 0
+violations) and 10 minutes, at a peak of 3,017 MB in the router's log. Its
+worst setup path at both corners runs from the input ``in_valid`` into the
+work register of the segmentation stage, and its worst hold path at WC from
+the input ``in_job[253]`` into the same register. At BC the worst hold path
+stays inside the split stage, from the overflow flag of its LBRM divider
+(``u_lbrm_divider``) to its work register.
 
 Intake and rate recovery
 ------------------------
@@ -1835,13 +1877,13 @@ Not run
 
 These checks of the layout were not run or have no result:
 
-- Eight layouts pass ``make pnr``: ``sx_online_test``, the node-processor
+- Ten layouts pass ``make pnr``: ``sx_online_test``, the node-processor
   lane, the shift group part, the layer walk part, the output sender part,
-  the job delivery part, the job setup of ``sx_rate_recovery`` and the HARQ
-  planner part. The node-processor group part, the store bank part, the
-  intake part and the lookaside front part have not finished (see Layout
-  above). For the array, the store and the intake, routing completion,
-  router DRC and slack on a layout have not been measured.
+  the job delivery part, the job calculator part, the job setup of
+  ``sx_rate_recovery``, the HARQ planner part and the intake part. The node-processor group part, the
+  store bank part and the lookaside front part have not finished (see
+  Layout above). For the array and the store, routing completion, router
+  DRC and slack on a layout have not been measured.
 - The accumulation of ``sx_rate_recovery``, the combine pass, context
   table, soft-buffer DMA and column staging of ``sx_harq_combiner``, and
   ``sx_intake_dma`` and ``sx_out_dma`` of the lookaside glue have not been
