@@ -56,3 +56,16 @@ export CORE_UTILIZATION       = 25
 export GPL_ROUTABILITY_DRIVEN = 0
 export GPL_TIMING_DRIVEN      = 0
 endif
+
+# Lookaside front part
+# The first attempt, at the shared settings, ended global routing 2.14 ps
+# short of setup at WC on the port-to-port pass-through from apb_paddr to
+# core_pwdata. Repair runs with a setup margin of 50 ps to leave room for the
+# parasitics of detailed routing, and the lower utilization gives the router
+# more room.
+ifeq ($(SX_PNR_NICKNAME),sx_lookaside_front_part)
+export CORE_UTILIZATION   = 30
+export GPL_TIMING_DRIVEN  = 1
+export SETUP_SLACK_MARGIN = 50
+export TNS_END_PERCENT    = 100
+endif
