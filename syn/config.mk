@@ -69,3 +69,27 @@ export GPL_TIMING_DRIVEN  = 1
 export SETUP_SLACK_MARGIN = 50
 export TNS_END_PERCENT    = 100
 endif
+
+# Lookaside LLR reader part
+# The read data ports drive the write data of the beat-buffer macros directly.
+# Their minimum input delay of 150 ps against a clock latency of about 370 ps
+# at WC leaves about 1,400 hold endpoints short by up to 213 ps after clock
+# tree synthesis. Closing them takes about 4,700 hold buffers, more than the
+# 20 % of the instances that repair_timing adds by default, so the hook below
+# raises the limit in the clock-tree and global-route repairs. The hook is
+# read from the repository, not from the copy of the settings.
+ifeq ($(SX_PNR_NICKNAME),sx_intake_dma_part)
+export SX_MAX_BUFFER_PERCENT := 50
+export PRE_CTS_TCL          := $(CURDIR)/syn/pnr_buffer_limit.tcl
+export PRE_GLOBAL_ROUTE_TCL := $(CURDIR)/syn/pnr_buffer_limit.tcl
+endif
+
+# Lookaside result writer part
+# The result stream ports drive the write data of the beat-buffer macros and
+# the completion slots through the packer, which leaves the same hold repair
+# as in the LLR reader part, so the buffer limit is raised in the same way.
+ifeq ($(SX_PNR_NICKNAME),sx_out_dma_part)
+export SX_MAX_BUFFER_PERCENT := 50
+export PRE_CTS_TCL          := $(CURDIR)/syn/pnr_buffer_limit.tcl
+export PRE_GLOBAL_ROUTE_TCL := $(CURDIR)/syn/pnr_buffer_limit.tcl
+endif
