@@ -402,6 +402,31 @@ neither is laid out.
        instead of 32, and its 16 ``fakeregfile_128x64`` macros
      - 24 job-queue entries, and the write channels, on which the reader
        drives constants
+   * - ``sx_out_dma_part``
+     - ``sx_out_dma``
+     - ``sx_out_dma`` with 4 queued jobs (``JOB_DEPTH``), completion slots
+       (``CPL_SLOTS``) and bursts (``BURST_DEPTH``) instead of 32, 8 and 8,
+       its beat buffer of 32 beats on 9 ``fakeregfile_128x64`` macros, the
+       packer, the write issue and the response matching
+     - 28 job-queue entries, 4 completion slots of 256 bits with their read
+       select, 4 burst-queue entries, and the read channels, on which the
+       writer drives constants
+
+The parts of the lookaside glue are not in the inline file list, so their
+layouts take the sources of the lookaside top::
+
+   nice make pnr PNR_UNIT=sx_intake_dma_part RTL_F=rtl/sx_ldpc_lookaside.f
+
+The read data of ``sx_intake_dma_part`` and the result stream of
+``sx_out_dma_part`` reach the write data of their beat-buffer macros from
+ports. Against the SDC's minimum input delay of 150 ps and a clock latency
+of about 370 ps at WC, about 1,400 endpoints of the reader part are short of
+hold by up to 213 ps after clock tree synthesis, and closing them takes about
+4,700 hold buffers. ``repair_timing`` adds at most 20 % of the instances as
+buffers unless told otherwise, so these two parts load
+``syn/pnr_buffer_limit.tcl`` before clock tree synthesis and global routing
+to raise the limit to 50 % (``SX_MAX_BUFFER_PERCENT`` in ``syn/config.mk``).
+The hook is read from the repository, not from the copy of the settings.
 
 A bit-plane part is possible where a unit only moves, stores and selects
 LLRs, because every bit of an LLR then takes the same path. A unit that adds
@@ -463,7 +488,7 @@ show where the cells of the units behind these parts lie.
      - ``sx_out_dma``
      - 44,241
      - 9
-     - none
+     - ``sx_out_dma_part``
    * -
      - ``sx_intake_dma``
      - 22,442
