@@ -1297,16 +1297,16 @@ cells' own area. Run time and peak memory are those of the whole flow
      - 4.9 GB
      - passed
    * - ``sx_lookaside_front_part``
-     - 14,485 after synthesis
+     - 13,708
      - 0
-     - not reached
-     - 5,437
-     - -2.14 / not reported, after global routing
-     - not reported
-     - not reached
-     - 70 min
-     - 5.1 GB
-     - killed in detailed routing
+     - 1,921
+     - 6,348
+     - 16.2 / 323.1
+     - 38.3 / 48.3
+     - 0
+     - 35 min
+     - 5.5 GB
+     - passed
    * - ``sx_llr_intake_part``
      - 21,268 after synthesis
      - 0
@@ -1330,12 +1330,22 @@ cells' own area. Run time and peak memory are those of the whole flow
      - 5.8 GB
      - passed
 
-The lookaside front part was killed by the kernel's out-of-memory handler in
-the first optimization iteration of detailed routing, while the machine as a
-whole was short of memory. Its worst path after global routing runs from
-``apb_paddr`` through the address decode of the pass-through to the core in
-``sx_front_ring_regs`` to ``core_pwdata``, a path from port to port with 600
-ps of the port budget. The intake part was killed the same way in the third
+The lookaside front part passes at 30 % utilization with a setup margin of
+50 ps in timing repair, on three cores beside another layout. Its first
+attempt, at the shared settings, was killed by the kernel's out-of-memory
+handler in detailed routing. The router needed six iterations (2,477, 186,
+83, 3, 3 and 0 violations). The worst setup path at WC is the pass-through of
+``sx_front_ring_regs`` from ``apb_paddr[1]`` to ``core_paddr[9]``, with
+584 ps of the 600 ps that the port budget leaves for a path from port to
+port. It compares the address with every register held in the part (four
+OR gates in series), forms the pass-through start from it with the setup
+phase, the bus state and the push turn, and selects the host's address,
+write data and controls onto the core bus through one select net, which
+buffers spread over the 47 multiplexed bits. Global routing left this path
+2.36 ps short after repair, and the extracted parasitics of the routed design
+give it 16.2 ps. The path is combinational in the RTL from the host's APB
+input to the core's APB output. In the lookaside top it goes on into the
+core, which the part leaves out. The intake part was killed the same way in the third
 optimization iteration of detailed routing, with 295 violations left at 90 %
 of it, after 2 h 32 min at a peak of 7.6 GB, and was not resumed. The HARQ
 planner part and the rate recovery's job setup pass with every net routed.
