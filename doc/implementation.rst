@@ -516,10 +516,13 @@ word zero and the combiner read. With its tail port tied off it still
 synthesizes to 90,412 cells (``syn/synth.py unit``, flattened, on a wrapper
 that was not kept). The combine pass of ``sx_harq_combiner`` adds with
 saturation too, and has no repeated sub-module. Neither has a part that fits
-the memory of a shared machine without a change of RTL. The context table,
-the soft-buffer DMA and ``sx_out_dma`` hold 20,023 to 44,241 cells each,
-more than a part of 5,000 to 16,000 cells, and have not been laid out (see
-``dv/known_issues.txt``).
+the memory of a shared machine without a change of RTL. The context table
+and the soft-buffer DMA hold 31,741 and 20,023 cells, more than a part of
+5,000 to 16,000 cells, and have not been laid out (see
+``dv/known_issues.txt``). ``sx_out_dma`` has a part through its own queue
+parameters. With a job queue of 8 alone it still synthesizes to 32,562 cells
+(``syn/synth.py unit``), and with 8 jobs and 4 completion slots to 26,517, so
+its part queues 4 jobs, 4 completion slots and 4 bursts (23,708 cells).
 
 Results
 -------
@@ -1307,6 +1310,17 @@ cells' own area. Run time and peak memory are those of the whole flow
      - 35 min
      - 5.5 GB
      - passed
+   * - ``sx_intake_dma_part``
+     - 20,345
+     - 16
+     - 2,452 and 4,494 of macros
+     - 18,327
+     - 442.0 / 529.2
+     - 48.5 / 8.4
+     - 0
+     - 61 min
+     - 8.9 GB
+     - passed
    * - ``sx_llr_intake_part``
      - 21,268 after synthesis
      - 0
@@ -1345,7 +1359,22 @@ buffers spread over the 47 multiplexed bits. Global routing left this path
 2.36 ps short after repair, and the extracted parasitics of the routed design
 give it 16.2 ps. The path is combinational in the RTL from the host's APB
 input to the core's APB output. In the lookaside top it goes on into the
-core, which the part leaves out. The intake part was killed the same way in the third
+core, which the part leaves out.
+
+The part of the lookaside LLR reader passes on two cores beside another
+layout. Its first attempt, at the shared settings, stopped in clock tree
+synthesis when hold repair reached the tool's buffer limit (RSZ-0060) with
+3,460 buffers added and 73 ps still missing. With the limit raised, the repair
+added 4,727 hold buffers, which make up most of the difference between the
+part's 20,345 cells and the 14,211 of its wrapper's own synthesis
+(``syn/synth.py unit``). The router needed five iterations (5,514, 777, 610,
+103 and 0 violations). The peak of 8.9 GB, in detailed routing, is more than
+a part of this size took before. The worst setup path at both corners runs
+from ``rst_n`` to ``host_rready``. The worst hold path at BC runs from the
+read pointer to the read address of a beat-buffer macro, and at WC from
+``job_addr[6]`` into the job queue.
+
+The intake part was killed the same way in the third
 optimization iteration of detailed routing, with 295 violations left at 90 %
 of it, after 2 h 32 min at a peak of 7.6 GB, and was not resumed. The HARQ
 planner part and the rate recovery's job setup pass with every net routed.
@@ -1870,18 +1899,19 @@ Not run
 
 These checks of the layout were not run or have no result:
 
-- Eight layouts pass ``make pnr``: ``sx_online_test``, the node-processor
+- Ten layouts pass ``make pnr``: ``sx_online_test``, the node-processor
   lane, the shift group part, the layer walk part, the output sender part,
-  the job delivery part, the job setup of ``sx_rate_recovery`` and the HARQ
-  planner part. The node-processor group part, the store bank part, the
-  intake part and the lookaside front part have not finished (see Layout
-  above). For the array, the store and the intake, routing completion,
+  the job delivery part, the job setup of ``sx_rate_recovery``, the HARQ
+  planner part, the lookaside front part and the LLR reader part. The
+  node-processor group part, the store bank part and the intake part have
+  not finished (see Layout above). For the array, the store and the intake, routing completion,
   router DRC and slack on a layout have not been measured.
 - The accumulation of ``sx_rate_recovery``, the combine pass, context
   table, soft-buffer DMA and column staging of ``sx_harq_combiner``, and
-  ``sx_intake_dma`` and ``sx_out_dma`` of the lookaside glue have not been
-  laid out (see Layout parts). The part of the column staging and the part
-  of ``sx_intake_dma`` are written but have not run.
+  ``sx_out_dma`` of the lookaside glue have not been laid out (see Layout
+  parts). The part of the column staging and the part of ``sx_out_dma`` are
+  written but have not run. ``sx_intake_dma`` is laid out only through its
+  part with a job queue of 8.
 - A layout part times the signals it shares with the rest of its unit at
   ports, with the SDC's port budget. The paths between the copies of a part,
   and to the logic that the part leaves out, have not been timed on a
