@@ -1356,8 +1356,8 @@ OR gates in series), forms the pass-through start from it with the setup
 phase, the bus state and the push turn, and selects the host's address,
 write data and controls onto the core bus through one select net, which
 buffers spread over the 47 multiplexed bits. Global routing left this path
-2.36 ps short after repair, and the extracted parasitics of the routed design
-give it 16.2 ps. The path is combinational in the RTL from the host's APB
+2.36 ps short after repair, so the margin did not close it before routing.
+The extracted parasitics of the routed design give it 16.2 ps. The path is combinational in the RTL from the host's APB
 input to the core's APB output. In the lookaside top it goes on into the
 core, which the part leaves out.
 
@@ -1374,7 +1374,7 @@ from ``rst_n`` to ``host_rready``. The worst hold path at BC runs from the
 read pointer to the read address of a beat-buffer macro, and at WC from
 ``job_addr[6]`` into the job queue.
 
-The intake part was killed the same way in the third
+The intake part was killed by the kernel's out-of-memory handler in the third
 optimization iteration of detailed routing, with 295 violations left at 90 %
 of it, after 2 h 32 min at a peak of 7.6 GB, and was not resumed. The HARQ
 planner part and the rate recovery's job setup pass with every net routed.
