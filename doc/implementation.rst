@@ -410,6 +410,32 @@ cells (3,134 µm²) with 1,599.8 ps. Neither has been laid out.
        instead of 32, and its 16 ``fakeregfile_128x64`` macros
      - 24 job-queue entries, and the write channels, on which the reader
        drives constants
+   * - ``sx_out_dma_part``
+     - ``sx_out_dma``
+     - ``sx_out_dma`` with 4 queued jobs (``JOB_DEPTH``), completion slots
+       (``CPL_SLOTS``) and bursts (``BURST_DEPTH``) instead of 32, 8 and 8,
+       its beat buffer of 32 beats on 9 ``fakeregfile_128x64`` macros, the
+       packer, the write issue and the response matching
+     - 28 job-queue entries, 4 completion slots of 256 bits with their read
+       select, 4 burst-queue entries, and the read channels, on which the
+       writer drives constants
+
+The parts of the lookaside glue are not in the inline file list, so their
+layouts take the sources of the lookaside top::
+
+   nice make pnr PNR_UNIT=sx_intake_dma_part RTL_F=rtl/sx_ldpc_lookaside.f
+
+The read data of ``sx_intake_dma_part`` and the result stream of
+``sx_out_dma_part`` reach the write data of their beat-buffer macros from
+ports. Against the SDC's minimum input delay of 150 ps and a clock latency
+of about 370 ps at WC, about 1,400 endpoints of the reader part are short of
+hold by up to 213 ps after clock tree synthesis, and closing them takes about
+4,700 hold buffers. ``repair_timing`` adds at most 20 % of the instances as
+buffers unless told otherwise, so these two parts load
+``syn/pnr_buffer_limit.tcl`` before clock tree synthesis and global routing
+to raise the limit to 50 % (``SX_MAX_BUFFER_PERCENT`` in ``syn/config.mk``).
+The hook is copied into the layout's work folder with the other settings. The
+passing run of the reader part read the same file from the repository.
 
 A bit-plane part is possible where a unit only moves, stores and selects
 LLRs, because every bit of an LLR then takes the same path. A unit that adds
@@ -471,7 +497,7 @@ show where the cells of the units behind these parts lie.
      - ``sx_out_dma``
      - 44,241
      - 9
-     - none
+     - ``sx_out_dma_part``
    * -
      - ``sx_intake_dma``
      - 22,442
@@ -499,10 +525,13 @@ word zero and the combiner read. With its tail port tied off it still
 synthesizes to 90,412 cells (``syn/synth.py unit``, flattened, on a wrapper
 that was not kept). The combine pass of ``sx_harq_combiner`` adds with
 saturation too, and has no repeated sub-module. Neither has a part that fits
-the memory of a shared machine without a change of RTL. The context table,
-the soft-buffer DMA and ``sx_out_dma`` hold 20,023 to 44,241 cells each,
-more than a part of 5,000 to 16,000 cells, and have not been laid out (see
-``dv/known_issues.txt``).
+the memory of a shared machine without a change of RTL. The context table
+and the soft-buffer DMA hold 31,741 and 20,023 cells, more than a part of
+5,000 to 16,000 cells, and have not been laid out (see
+``dv/known_issues.txt``). ``sx_out_dma`` has a part through its own queue
+parameters. With a job queue of 8 alone it still synthesizes to 32,562 cells
+(``syn/synth.py unit``), and with 8 jobs and 4 completion slots to 26,517, so
+its part queues 4 jobs, 4 completion slots and 4 bursts (23,708 cells).
 
 Results
 -------
@@ -1280,16 +1309,27 @@ cells' own area. Run time and peak memory are those of the whole flow
      - 4.9 GB
      - passed
    * - ``sx_lookaside_front_part``
-     - 14,485 after synthesis
+     - 13,708
      - 0
-     - not reached
-     - 5,437
-     - -2.14 / not reported, after global routing
-     - not reported
-     - not reached
-     - 70 min
-     - 5.1 GB
-     - killed in detailed routing
+     - 1,921
+     - 6,348
+     - 16.2 / 323.1
+     - 38.3 / 48.3
+     - 0
+     - 35 min
+     - 5.5 GB
+     - passed
+   * - ``sx_intake_dma_part``
+     - 20,345
+     - 16
+     - 2,452 and 4,494 of macros
+     - 18,327
+     - 442.0 / 529.2
+     - 48.5 / 8.4
+     - 0
+     - 61 min
+     - 8.9 GB
+     - passed
    * - ``sx_llr_intake_part``
      - 20,626
      - 0
@@ -1324,6 +1364,7 @@ cells' own area. Run time and peak memory are those of the whole flow
      - 2.95 GB
      - passed
 
+<<<<<<< HEAD
 The lookaside front part was killed by the kernel's out-of-memory handler in
 the first optimization iteration of detailed routing, while the machine as a
 whole was short of memory. Its worst path after global routing runs from
@@ -1346,6 +1387,42 @@ worst setup path at both corners runs from the input ``rst_n`` to the output
 from the input ``llr_in_bits[61]`` into the beat FIFO, and the one at BC
 stays inside the intake, from the lane count of a partial last chunk
 (``tail``) into the chunk metadata of ``sx_intake_chunks``.
+=======
+The lookaside front part passes at 30 % utilization with a setup margin of
+50 ps in timing repair, on three cores beside another layout. Its first
+attempt, at the shared settings, was killed by the kernel's out-of-memory
+handler in detailed routing. The router needed six iterations (2,477, 186,
+83, 3, 3 and 0 violations). The worst setup path at WC is the pass-through of
+``sx_front_ring_regs`` from ``apb_paddr[1]`` to ``core_paddr[9]``, with
+584 ps of the 600 ps that the port budget leaves for a path from port to
+port. It compares the address with every register held in the part (four
+OR gates in series), forms the pass-through start from it with the setup
+phase, the bus state and the push turn, and selects the host's address,
+write data and controls onto the core bus through one select net, which
+buffers spread over the 47 multiplexed bits. Global routing left this path
+2.36 ps short after repair, so the margin did not close it before routing.
+The extracted parasitics of the routed design give it 16.2 ps. The path is combinational in the RTL from the host's APB
+input to the core's APB output. In the lookaside top it goes on into the
+core, which the part leaves out.
+
+The part of the lookaside LLR reader passes on two cores beside another
+layout. Its first attempt, at the shared settings, stopped in clock tree
+synthesis when hold repair reached the tool's buffer limit (RSZ-0060) with
+3,460 buffers added and 73 ps still missing. With the limit raised, the repair
+added 4,727 hold buffers, which make up most of the difference between the
+part's 20,345 cells and the 14,211 of its wrapper's own synthesis
+(``syn/synth.py unit``). The router needed five iterations (5,514, 777, 610,
+103 and 0 violations). The peak of 8.9 GB, in detailed routing, is more than
+a part of this size took before. The worst setup path at both corners runs
+from ``rst_n`` to ``host_rready``. The worst hold path at BC runs from the
+read pointer to the read address of a beat-buffer macro, and at WC from
+``job_addr[6]`` into the job queue.
+
+The intake part was killed by the kernel's out-of-memory handler in the third
+optimization iteration of detailed routing, with 295 violations left at 90 %
+of it, after 2 h 32 min at a peak of 7.6 GB, and was not resumed. The HARQ
+planner part and the rate recovery's job setup pass with every net routed.
+>>>>>>> pl1
 
 ``sx_online_test`` has every net routed. The router needed five iterations
 (4,160, 617, 440, 2 and 0 violations) and 38 minutes, at a peak of 6.2 GB.
@@ -1879,16 +1956,25 @@ These checks of the layout were not run or have no result:
 
 - Ten layouts pass ``make pnr``: ``sx_online_test``, the node-processor
   lane, the shift group part, the layer walk part, the output sender part,
+<<<<<<< HEAD
   the job delivery part, the job calculator part, the job setup of
   ``sx_rate_recovery``, the HARQ planner part and the intake part. The node-processor group part, the
   store bank part and the lookaside front part have not finished (see
   Layout above). For the array and the store, routing completion, router
   DRC and slack on a layout have not been measured.
+=======
+  the job delivery part, the job setup of ``sx_rate_recovery``, the HARQ
+  planner part, the lookaside front part and the LLR reader part. The
+  node-processor group part, the store bank part and the intake part have
+  not finished (see Layout above). For the array, the store and the intake, routing completion,
+  router DRC and slack on a layout have not been measured.
+>>>>>>> pl1
 - The accumulation of ``sx_rate_recovery``, the combine pass, context
   table, soft-buffer DMA and column staging of ``sx_harq_combiner``, and
-  ``sx_intake_dma`` and ``sx_out_dma`` of the lookaside glue have not been
-  laid out (see Layout parts). The part of the column staging and the part
-  of ``sx_intake_dma`` are written but have not run.
+  ``sx_out_dma`` of the lookaside glue have not been laid out (see Layout
+  parts). The part of the column staging and the part of ``sx_out_dma`` are
+  written but have not run. ``sx_intake_dma`` is laid out only through its
+  part with a job queue of 8.
 - A layout part times the signals it shares with the rest of its unit at
   ports, with the SDC's port budget. The paths between the copies of a part,
   and to the logic that the part leaves out, have not been timed on a

@@ -70,7 +70,7 @@ PNR_WORK    := $(abspath $(SYN_BUILD)/pnr/$(PNR_UNIT))
 PNR_TOP     := $(call pnr_top,$(PNR_UNIT))
 PNR_SOURCES  = $(shell $(SYN_UNITS_PY) sources --filelist $(RTL_F)) $(call pnr_wrapper,$(PNR_UNIT))
 
-PNR_SETTINGS = $(SYN_DIR)/config.mk $(SYN_DIR)/constraint.sdc
+PNR_SETTINGS = $(SYN_DIR)/config.mk $(SYN_DIR)/constraint.sdc $(SYN_DIR)/pnr_buffer_limit.tcl
 
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(PNR_WORK)/src/config.mk WORK_HOME=$(PNR_WORK) \

@@ -67,3 +67,39 @@ ifeq ($(SX_PNR_NICKNAME),sx_llr_intake_part)
 export CORE_UTILIZATION = 25
 export PLACE_DENSITY    = 0.40
 endif
+
+# Lookaside front part
+# The first attempt, at the shared settings, ended global routing 2.14 ps
+# short of setup at WC on the port-to-port pass-through from apb_paddr to
+# core_pwdata. Repair runs with a setup margin of 50 ps to leave room for the
+# parasitics of detailed routing, and the lower utilization gives the router
+# more room.
+ifeq ($(SX_PNR_NICKNAME),sx_lookaside_front_part)
+export CORE_UTILIZATION   = 30
+export GPL_TIMING_DRIVEN  = 1
+export SETUP_SLACK_MARGIN = 50
+export TNS_END_PERCENT    = 100
+endif
+
+# Lookaside LLR reader part
+# The read data ports drive the write data of the beat-buffer macros directly.
+# Their minimum input delay of 150 ps against a clock latency of about 370 ps
+# at WC leaves about 1,400 hold endpoints short by up to 213 ps after clock
+# tree synthesis. Closing them takes about 4,700 hold buffers, more than the
+# 20 % of the instances that repair_timing adds by default, so the hook below
+# raises the limit in the clock-tree and global-route repairs.
+ifeq ($(SX_PNR_NICKNAME),sx_intake_dma_part)
+export SX_MAX_BUFFER_PERCENT := 50
+export PRE_CTS_TCL          := $(SX_SYN_DIR)/pnr_buffer_limit.tcl
+export PRE_GLOBAL_ROUTE_TCL := $(SX_SYN_DIR)/pnr_buffer_limit.tcl
+endif
+
+# Lookaside result writer part
+# The result stream ports drive the write data of the beat-buffer macros and
+# the completion slots through the packer, which leaves the same hold repair
+# as in the LLR reader part, so the buffer limit is raised in the same way.
+ifeq ($(SX_PNR_NICKNAME),sx_out_dma_part)
+export SX_MAX_BUFFER_PERCENT := 50
+export PRE_CTS_TCL          := $(SX_SYN_DIR)/pnr_buffer_limit.tcl
+export PRE_GLOBAL_ROUTE_TCL := $(SX_SYN_DIR)/pnr_buffer_limit.tcl
+endif
