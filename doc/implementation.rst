@@ -610,8 +610,184 @@ passes were dropped) used the file list of that time.
      -
      - ``make synth UNITS=sx_ldpc_inline SYN_MEMORY_GB=12 SYN_TIME_LIMIT_H=2``
 
-The third hierarchical run of the full core (``make synth
-UNIT=sx_ldpc_inline SYN_TIME_LIMIT_H=2``, after the check-store address of
+Both tops were last synthesized on fa0d56a, the RTL as it stands. It
+differs from aa88944, the RTL of the previous gate-level netlist, only in the
+load decode of the shift network. On the shared machine each run was made in
+two steps: Yosys under ``SYN_MEMORY_GB=3.5``, which stops the OpenSTA step of
+the same run, and then OpenSTA alone with ``SYN_TIMING_ONLY=1``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Top (fa0d56a)
+     - Cells
+     - Flops
+     - Macros
+     - Area (µm²)
+     - Worst slack (ps)
+     - Register slack (ps)
+     - Yosys
+     - OpenSTA
+   * - ``sx_ldpc_inline``
+     - 1,782,707
+     - 167,633
+     - 527
+     - 435,020
+     - 493.1
+     - 493.1
+     - 28 minutes, 2.3 GB
+     - 4 minutes, 6.6 GB
+   * - ``sx_ldpc_lookaside``
+     - 1,899,238
+     - 181,782
+     - 552
+     - 456,965
+     - 19.9
+     - 493.1
+     - 30 minutes, 2.4 GB
+     - 4 minutes, 7.0 GB
+
+The make targets are ``make synth UNIT=sx_ldpc_inline SYN_TIME_LIMIT_H=2``
+and ``make synth UNIT=sx_ldpc_lookaside SYN_TIME_LIMIT_H=2``, the second
+with the core included. No endpoint fails in
+either run. The worst register-to-register path is the same in both tops,
+and in the inline top it is also the worst path. It starts at the array's
+group-test beat register (``test_beat``) and ends at the read enable of the
+Q RAM (``np.p2_valid || test_ram_read`` in ``sx_np_array``), where one
+``NAND2x1`` drives all 69 ``fakeregfile_128x64`` macros of the Q RAM
+(345 fF) in 2,231 ps. The worst path through
+the ports runs from ``apb_penable`` to ``apb_pslverr`` in the inline top
+(514.8 ps) and from ``apb_paddr[0]`` through the address decode of the ring
+registers and the core's register decode to ``apb_pslverr`` in the lookaside
+top (19.9 ps), both within the 1,200 ps input and output budgets of
+``syn/constraint.sdc``.
+
+The units of both runs are given below, each timed in its own stitched
+netlist. A unit's worst slack includes the instances below it. Cells, flops,
+macros and area are those of the inline run for the core's units and of the
+lookaside run for the lookaside units. Flops and macros are the same in both
+runs, and the cell counts of the core's units differ by less than 1.5 %,
+except the array, which maps to 687,199 cells in the lookaside run. The
+cause of that difference was not traced.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Cells
+     - Flops
+     - Macros
+     - Area (µm²)
+     - Worst slack, inline (ps)
+     - Worst slack, lookaside (ps)
+   * - ``u_core/u_front`` (``sx_job_front``)
+     - 71,253
+     - 12,867
+     - 9
+     - 12,531
+     - 999.3
+     - 644.5
+   * - ``u_core/u_intake`` (``sx_llr_intake``)
+     - 106,117
+     - 13,975
+     - 0
+     - 13,858
+     - 839.4
+     - 791.8
+   * - ``u_core/u_raterec`` (``sx_rate_recovery``)
+     - 167,621
+     - 14,004
+     - 64
+     - 37,406
+     - 1,066.3
+     - 1,091.6
+   * - ``u_core/u_combiner`` (``sx_harq_combiner``)
+     - 184,177
+     - 28,104
+     - 36
+     - 34,550
+     - 1,222.1
+     - 1,201.7
+   * - ``u_core/u_store`` (``sx_llr_store``)
+     - 95,104
+     - 8,592
+     - 252
+     - 80,607
+     - 1,952.5
+     - 1,952.5
+   * - ``u_core/u_seq`` (``sx_layer_seq``)
+     - 61,313
+     - 5,736
+     - 0
+     - 7,372
+     - 2,146.0
+     - 2,112.8
+   * - ``u_core/u_shift`` (``sx_shift_network``)
+     - 369,565
+     - 22,736
+     - 0
+     - 42,164
+     - 2,005.5
+     - 2,001.0
+   * - ``u_core/u_array`` (``sx_np_array``)
+     - 651,424
+     - 51,286
+     - 162
+     - 195,222
+     - 493.1
+     - 493.1
+   * - ``u_core/u_output`` (``sx_crc_output``)
+     - 60,630
+     - 8,820
+     - 4
+     - 9,400
+     - 1,572.0
+     - 1,755.6
+   * - ``u_core/u_online`` (``sx_online_test``)
+     - 15,433
+     - 1,505
+     - 0
+     - 1,900
+     - 1,956.3
+     - 1,924.7
+   * - ``u_ring_regs`` (``sx_front_ring_regs``)
+     - 2,082
+     - 338
+     - 0
+     - 288
+     - not in this top
+     - 938.2
+   * - ``u_ring`` (``sx_front_ring``)
+     - 11,607
+     - 1,916
+     - 0
+     - 1,531
+     - not in this top
+     - 732.7
+   * - ``u_llr_dma`` (``sx_intake_dma``)
+     - 22,442
+     - 3,766
+     - 16
+     - 7,465
+     - not in this top
+     - 793.3
+   * - ``u_res_dma`` (``sx_out_dma``)
+     - 44,027
+     - 8,026
+     - 9
+     - 8,638
+     - not in this top
+     - 779.4
+   * - ``u_host_arbiter`` (``sx_host_arbiter``)
+     - 2,765
+     - 103
+     - 0
+     - 245
+     - not in this top
+     - 1,423.0
+
+Of the earlier runs, the third hierarchical run of the full core (``make
+synth UNIT=sx_ldpc_inline SYN_TIME_LIMIT_H=2``, after the check-store address of
 the array was registered, see below) gave 1,622,793 cells, 156,774 flops,
 527 macros, 418,785 µm² and a worst slack of 514.8 ps, with no failing
 endpoint. The worst path runs from ``apb_penable`` to ``apb_pslverr`` within
@@ -934,9 +1110,9 @@ this run.
      - 18,181
      - 529.8
 
-With the core included (``make synth UNIT=sx_ldpc_lookaside
-SYN_TIME_LIMIT_H=2``, on the same RTL as the third run of the inline core),
-the lookaside top gave 1,724,681 cells, 170,923 flops, 552 macros,
+An earlier run with the core included (``make synth UNIT=sx_ldpc_lookaside
+SYN_TIME_LIMIT_H=2``, on the same RTL as the third run of the inline core)
+gave 1,724,681 cells, 170,923 flops, 552 macros,
 437,659 µm² and a worst slack of 19.9 ps, with no failing endpoint. The
 worst path is combinational from ``apb_paddr[0]`` through the ring registers
 and the core's register decode to ``apb_pslverr``, within the 1,200 ps input
@@ -1856,15 +2032,19 @@ These checks of the layout were not run or have no result:
   the XOR2, XNOR2 and HAxp5 cells of the fast library are not found in the
   slow library that is read first. The BC figures of paths through these
   cells have not been checked apart from the rest.
-- The full core is synthesized and timed only hierarchically, before
-  placement, where it meets the clock (514.8 ps, see above). The flattened
-  full core and the flattened array (``sx_np_top``) have not finished
-  synthesis.
-- The synthesized netlist has not been simulated in Icarus from X, and no
-  top-level test has run on it. The platform's Verilog model of
+- The full core and the lookaside top are synthesized and timed only
+  hierarchically, before placement, where both meet the clock on fa0d56a
+  (493.1 ps for the inline top and 19.9 ps for the lookaside top, see
+  above). The flattened full core and the flattened array (``sx_np_top``)
+  have not finished synthesis.
+- The gate-level runs of ``make gls`` (see the testbench document) are
+  zero-delay and check the netlist of the inline top at its ports only.
+  They pass on the netlist of aa88944, and the netlist of fa0d56a has
+  not been simulated. No netlist of the lookaside top has been simulated,
+  and no netlist has been simulated with delays. The platform's Verilog model of
   ``fakeregfile_128x64`` has the ports of a single-port RAM (``addr_in``,
-  ``we_in``, ``rd_out``), not those of its LEF and Liberty views, so a
-  gate-level simulation needs a model of the macro written for it.
+  ``we_in``, ``rd_out``), not those of its LEF and Liberty views, so the runs
+  use models of both macros written for them in ``dv/gls/``.
 - KLayout DRC, LVS and IR-drop analysis are not part of ``make pnr``. The
   macros have no GDS (``GDS_ALLOW_EMPTY``).
 - The macros have one Liberty view, which is used at both corners, so the
