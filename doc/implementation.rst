@@ -613,8 +613,9 @@ passes were dropped) used the file list of that time.
 Both tops were last synthesized on fa0d56a, the RTL as it stands. It
 differs from aa88944, the RTL of the previous gate-level netlist, only in the
 load decode of the shift network. On the shared machine each run was made in
-two steps: Yosys under ``SYN_MEMORY_GB=3.5``, which stops the OpenSTA step of
-the same run, and then OpenSTA alone with ``SYN_TIMING_ONLY=1``.
+two steps. Yosys ran under ``SYN_MEMORY_GB=3.5`` and the OpenSTA step of
+that run was stopped at its start, and OpenSTA then ran alone with
+``SYN_TIMING_ONLY=1`` under the default limit.
 
 .. list-table::
    :header-rows: 1
@@ -649,14 +650,13 @@ the same run, and then OpenSTA alone with ``SYN_TIMING_ONLY=1``.
 
 The make targets are ``make synth UNIT=sx_ldpc_inline SYN_TIME_LIMIT_H=2``
 and ``make synth UNIT=sx_ldpc_lookaside SYN_TIME_LIMIT_H=2``, the second
-with the core included. No endpoint fails in
-either run. The worst register-to-register path is the same in both tops,
-and in the inline top it is also the worst path. It starts at the array's
-group-test beat register (``test_beat``) and ends at the read enable of the
-Q RAM (``np.p2_valid || test_ram_read`` in ``sx_np_array``), where one
-``NAND2x1`` drives all 69 ``fakeregfile_128x64`` macros of the Q RAM
-(345 fF) in 2,231 ps. The worst path through
-the ports runs from ``apb_penable`` to ``apb_pslverr`` in the inline top
+with the core included. No endpoint fails in either run. The worst
+register-to-register path is the same in both tops, and in the inline top it
+is also the worst path. It starts at the array's group-test beat register
+(``test_beat``) and ends at the read enable of the Q RAM (``np.p2_valid ||
+test_ram_read`` in ``sx_np_array``), where one ``NAND2x1`` drives all 69
+``fakeregfile_128x64`` macros of the Q RAM (345 fF) in 2,231 ps. The worst
+path through the ports runs from ``apb_penable`` to ``apb_pslverr`` in the inline top
 (514.8 ps) and from ``apb_paddr[0]`` through the address decode of the ring
 registers and the core's register decode to ``apb_pslverr`` in the lookaside
 top (19.9 ps), both within the 1,200 ps input and output budgets of

@@ -937,6 +937,16 @@ about 2 minutes at 3.3 GB). The macro version of the RAM
 wrappers, which no RTL test of ``make test-top`` simulates, is therefore
 exercised by these two cases only (see the note on ``sx_ram_1rw`` above).
 
+The netlist of the RTL as it stands (fa0d56a, ``make synth
+UNIT=sx_ldpc_inline``, 1,782,707 cells, 167,633 flops and 527 macros) differs
+from aa88944 only in the load decode of the shift network. On fa0d56a ``make
+gls-models`` passes (no difference in 20,000 cycles of ``sx_ram_1r1w`` and
+in 6,680 reads of ``sx_ram_1rw``, 12 seconds with the build). ``make
+gls-decode`` and ``make gls-reset`` have not been run on that netlist, for
+lack of memory and time on the shared machine, where layouts and other
+top-level runs held it while the netlist was ready. The gate-level results
+above therefore stand for aa88944, not for the final RTL.
+
 Lookaside testbench
 -------------------
 
