@@ -656,10 +656,10 @@ is also the worst path. It starts at the array's group-test beat register
 (``test_beat``) and ends at the read enable of the Q RAM (``np.p2_valid ||
 test_ram_read`` in ``sx_np_array``), where one ``NAND2x1`` drives all 69
 ``fakeregfile_128x64`` macros of the Q RAM (345 fF) in 2,231 ps. The worst
-path through the ports runs from ``apb_penable`` to ``apb_pslverr`` in the inline top
-(514.8 ps) and from ``apb_paddr[0]`` through the address decode of the ring
-registers and the core's register decode to ``apb_pslverr`` in the lookaside
-top (19.9 ps), both within the 1,200 ps input and output budgets of
+path through the ports runs from ``apb_penable`` to ``apb_pslverr`` in the
+inline top (514.8 ps) and from ``apb_paddr[0]`` through the address decode of
+the ring registers and the core's register decode to ``apb_pslverr`` in the
+lookaside top (19.9 ps), both within the 1,200 ps input and output budgets of
 ``syn/constraint.sdc``.
 
 The units of both runs are given below, each timed in its own stitched
@@ -787,8 +787,8 @@ cause of that difference was not traced.
      - 1,423.0
 
 Of the earlier runs, the third hierarchical run of the full core (``make
-synth UNIT=sx_ldpc_inline SYN_TIME_LIMIT_H=2``, after the check-store address of
-the array was registered, see below) gave 1,622,793 cells, 156,774 flops,
+synth UNIT=sx_ldpc_inline SYN_TIME_LIMIT_H=2``, after the check-store address
+of the array was registered, see below) gave 1,622,793 cells, 156,774 flops,
 527 macros, 418,785 µm² and a worst slack of 514.8 ps, with no failing
 endpoint. The worst path runs from ``apb_penable`` to ``apb_pslverr`` within
 the 1,200 ps input and output budgets of ``syn/constraint.sdc``, and the
@@ -2041,10 +2041,11 @@ These checks of the layout were not run or have no result:
   zero-delay and check the netlist of the inline top at its ports only.
   They pass on the netlist of aa88944, and the netlist of fa0d56a has
   not been simulated. No netlist of the lookaside top has been simulated,
-  and no netlist has been simulated with delays. The platform's Verilog model of
-  ``fakeregfile_128x64`` has the ports of a single-port RAM (``addr_in``,
-  ``we_in``, ``rd_out``), not those of its LEF and Liberty views, so the runs
-  use models of both macros written for them in ``dv/gls/``.
+  and no netlist has been simulated with delays. The platform's Verilog
+  model of ``fakeregfile_128x64`` has the ports of a single-port RAM
+  (``addr_in``, ``we_in``, ``rd_out``), not those of its LEF and Liberty
+  views, so the runs use models of both macros written for them in
+  ``dv/gls/``.
 - KLayout DRC, LVS and IR-drop analysis are not part of ``make pnr``. The
   macros have no GDS (``GDS_ALLOW_EMPTY``).
 - The macros have one Liberty view, which is used at both corners, so the
