@@ -57,3 +57,19 @@ test-lookaside-top: la-tb-build
 # The whole base-graph and HARQ suites, outside CI
 test-lookaside-top-long: la-tb-build
 	$(call la_tb_run,dv/tb/lookaside_long_tests.txt,test-lookaside-top-long,3600)
+
+# The lookaside half of make test-soak (mk/tb.mk)
+.PHONY: test-soak-lookaside
+test-soak-lookaside:
+	@mkdir -p $(RESULTS)
+	@if [ -x $(LA_TB_SIM) ]; then \
+		$(PYTHON) dv/tb/run_cases.py --sim $(LA_TB_SIM) --tests dv/tb/lookaside_soak_tests.txt \
+			--cases $(LA_TB_BUILD)/test-soak-lookaside/cases \
+			--generator "$(SOAK_GENERATOR) --lookaside" \
+			--logs $(LA_TB_BUILD)/test-soak-lookaside/logs \
+			--results $(RESULTS)/test-soak-lookaside.txt --jobs $(SOAK_JOBS) --timeout 3600 \
+			$(if $(TB_COVERAGE_FLAGS),--coverage $(COVERAGE_DATA)/test-soak-lookaside); \
+	else \
+		echo "FAIL la_tb_build see $(LA_TB_BUILD)/build.log" > $(RESULTS)/test-soak-lookaside.txt; \
+		exit 1; \
+	fi

@@ -98,3 +98,20 @@ test-top-long: tb-top-build
 .PHONY: test-top-long-run
 test-top-long-run:
 	$(call tb_run,dv/tb/top_long_tests.txt,test-top-long,14400)
+
+# Random soak of both tops on new seeds, outside CI: the inline runs of
+# dv/tb/soak_tests.txt and the lookaside runs of dv/tb/lookaside_soak_tests.txt
+SOAK_JOBS      ?= 2
+SOAK_GENERATOR := $(PYTHON) dv/tb/gen_soak_cases.py --out {out} --suite {suite}
+
+.PHONY: test-soak test-soak-inline
+test-soak: tb-top-build la-tb-build
+	@mkdir -p $(RESULTS)
+	@rm -f $(RESULTS)/test-soak-inline.* $(RESULTS)/test-soak-lookaside.*
+	@$(MAKE) --no-print-directory test-soak-inline; echo $$? > $(RESULTS)/test-soak-inline.rc
+	@$(MAKE) --no-print-directory test-soak-lookaside; echo $$? > $(RESULTS)/test-soak-lookaside.rc
+	@$(PYTHON) scripts/test_summary.py --results $(RESULTS) \
+		--targets "test-soak-inline test-soak-lookaside" --known dv/known_issues.txt
+
+test-soak-inline:
+	$(call tb_run,dv/tb/soak_tests.txt,test-soak-inline,3600,$(SOAK_GENERATOR),$(SOAK_JOBS))
