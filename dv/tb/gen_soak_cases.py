@@ -68,8 +68,21 @@ def soak_cases(seed):
         epoch_jobs = int(rng.integers(1, 9))
         case.config = Config(epoch_jobs=epoch_jobs, half_shift=24, slot_shift=25)
         random_jobs.build(case, case_seed, JOBS, MAX_BLOCKS, (), number, CASES)
-        read_faults(case, rng, READ_FAULTS)
         cases.append(case)
+
+    # Add new data at every lifting size that a retransmission took the place
+    # of, with keys of its own so that no transport block is shared by mistake
+    used = {(e.job.bg, derive(e.job).zc) for case in cases for e in case.entries}
+    missing = [(bg, zc) for zc in tables.lifting_sizes() for bg in (1, 2) if (bg, zc) not in used]
+    generators = [random_jobs.Generator(case, rng, MAX_BLOCKS) for case in cases]
+    for generator in generators:
+        generator.keys = 1000
+    for number, (bg, zc) in enumerate(missing):
+        generator = generators[number % CASES]
+        generator.slots.clear()
+        generator.random_job(bg, zc)
+    for case in cases:
+        read_faults(case, rng, READ_FAULTS)
     return cases
 
 
