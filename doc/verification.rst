@@ -442,6 +442,28 @@ half a job read, the active rows) and stops if the model disagrees.
 NO_LIFTING has no case: with the segmentation rule every K' fits a lifting
 size, so no descriptor reaches it.
 
+Soak runs
+~~~~~~~~~
+
+``make test-soak`` runs random cases on seeds of their own on both tops,
+outside CI, and compares every result with the model as ``make test-top``
+does. ``dv/tb/gen_soak_cases.py --suite soakN`` writes three cases of random
+jobs drawn from seed N as in the ``random`` suite, with C up to 6 and
+EPOCH_JOBS drawn from 1 to 8. New data is added at every lifting size that
+the draw left out, so each suite holds every lifting size of both base graphs
+except Zc 2 on BG2, and two soft-buffer bursts that a retransmission reads
+answer SLVERR. With ``--lookaside`` the same cases get ring sizes of 2 to 64
+entries, and ``--suite cancelN`` writes the ``cancel_reuse`` case with drawn
+base graphs, sizes, Qm, layers and G, and rv 1 to 3 retransmissions among the
+jobs written after the abort. ``dv/tb/soak_tests.txt`` and
+``dv/tb/lookaside_soak_tests.txt`` give each run its soft-buffer read latency,
+stalls, write-response delay and read interleaving, and some runs the reset
+passes or lane faults forced by the testbench with the repair they must end
+in. Both tops have one clock and one reset, so the reset passes reach every
+clock domain. The runs go two at a time (``SOAK_JOBS``) with a watchdog of
+4,000,000 cycles, and the results are in ``test-soak-inline.txt`` and
+``test-soak-lookaside.txt`` in the results folder.
+
 Formal proofs
 -------------
 
