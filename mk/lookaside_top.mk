@@ -63,7 +63,7 @@ test-lookaside-top-long: la-tb-build
 test-soak-lookaside:
 	@mkdir -p $(RESULTS)
 	@if [ -x $(LA_TB_SIM) ]; then \
-		$(PYTHON) dv/tb/run_cases.py --sim $(LA_TB_SIM) --tests dv/tb/lookaside_soak_tests.txt \
+		$(PYTHON) dv/tb/run_cases.py --sim $(LA_TB_SIM) --tests $(SOAK_LA_TESTS) \
 			--cases $(LA_TB_BUILD)/test-soak-lookaside/cases \
 			--generator "$(SOAK_GENERATOR) --lookaside" \
 			--logs $(LA_TB_BUILD)/test-soak-lookaside/logs \

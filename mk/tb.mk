@@ -100,7 +100,9 @@ test-top-long-run:
 	$(call tb_run,dv/tb/top_long_tests.txt,test-top-long,14400)
 
 # Random soak of both tops on new seeds, outside CI: the inline runs of
-# dv/tb/soak_tests.txt and the lookaside runs of dv/tb/lookaside_soak_tests.txt
+# SOAK_TESTS and the lookaside runs of SOAK_LA_TESTS
+SOAK_TESTS     ?= dv/tb/soak_tests.txt
+SOAK_LA_TESTS  ?= dv/tb/lookaside_soak_tests.txt
 SOAK_JOBS      ?= 2
 SOAK_GENERATOR := $(PYTHON) dv/tb/gen_soak_cases.py --out {out} --suite {suite}
 
@@ -114,4 +116,4 @@ test-soak: tb-top-build la-tb-build
 		--targets "test-soak-inline test-soak-lookaside" --known dv/known_issues.txt
 
 test-soak-inline:
-	$(call tb_run,dv/tb/soak_tests.txt,test-soak-inline,3600,$(SOAK_GENERATOR),$(SOAK_JOBS))
+	$(call tb_run,$(SOAK_TESTS),test-soak-inline,3600,$(SOAK_GENERATOR),$(SOAK_JOBS))
