@@ -462,7 +462,16 @@ passes or lane faults forced by the testbench with the repair they must end
 in. Both tops have one clock and one reset, so the reset passes reach every
 clock domain. The runs go two at a time (``SOAK_JOBS``) with a watchdog of
 4,000,000 cycles, and the results are in ``test-soak-inline.txt`` and
-``test-soak-lookaside.txt`` in the results folder.
+``test-soak-lookaside.txt`` in the results folder. ``SOAK_TESTS`` and
+``SOAK_LA_TESTS`` name other run lists.
+
+The inline lane-fault runs without a push limit let the MAC fill all 32
+handles before the abort. After the abort the MAC pushes into the handle of
+a cancelled job whose packet is still streamed, the block refuses the push,
+and the MAC model, which does not retry, stops the run. These runs are
+listed in ``dv/known_issues.txt``. The same faults also run with
+``+push_limit`` of 8 to 12, so the jobs resubmitted after the abort take free
+handles.
 
 Formal proofs
 -------------
