@@ -18,9 +18,13 @@ from gen_la_cases import LookasideCase, packet_beats  # noqa: E402
 from sxmodel import Config, Job, derive, tables  # noqa: E402
 from sxmodel.job import REJ_NONE  # noqa: E402
 
-# Cases of one soak suite share out the lifting sizes of both base graphs
+# Cases of one soak suite share out the lifting sizes of both base graphs.
+# The lifting-size jobs and the corners fill about 48 jobs a case with C of 1
+# for nearly all, so a wide suite adds WIDE_EXTRA jobs a case with C of 2 to
+# MAX_BLOCKS and their retransmissions.
 CASES = 3
 JOBS = 36
+WIDE_EXTRA = 24
 MAX_BLOCKS = 6
 READ_FAULTS = 2
 
@@ -58,7 +62,34 @@ def read_faults(case, rng, count):
         print(f"gen_soak_cases: {case.name}: {placed} of {count} read faults placed", flush=True)
 
 
-def soak_cases(seed):
+def add_wide(case, rng, count):
+    """Append new data with C of 2 to MAX_BLOCKS and retransmissions of it."""
+    generator = random_jobs.Generator(case, rng, MAX_BLOCKS)
+    generator.keys = 2000
+    large = [z for z in tables.lifting_sizes() if z >= 104]
+    added = 0
+    while added < count:
+        bg = int(rng.integers(1, 3))
+        if generator.slots and rng.random() < 0.4:
+            slot = int(rng.choice(sorted(generator.slots)))
+            _, a, stored_bg, lbrm, tbs_lbrm = generator.slots[slot]
+            generator.add(stored_bg, a, int(rng.integers(0, 4)), slot, False, lbrm, tbs_lbrm,
+                          "retransmission, C above 1")
+            added += 1
+            continue
+        a = random_jobs.size_for(bg, int(rng.choice(large)), int(rng.integers(2, MAX_BLOCKS + 1)), rng)
+        if a is None:
+            continue
+        lbrm = bool(rng.random() < 0.35)
+        tbs_lbrm = random_jobs.lbrm_for(a, bg, "any", rng) if lbrm else 0
+        if lbrm and derive(Job(tbs=a, bg=bg, g=1 << 22, lbrm=True, tbs_lbrm=tbs_lbrm)).reject != REJ_NONE:
+            lbrm, tbs_lbrm = False, 0
+        generator.add(bg, a, int(rng.integers(0, 4)), int(rng.integers(0, random_jobs.SLOTS)), True,
+                      lbrm, tbs_lbrm, "C above 1")
+        added += 1
+
+
+def soak_cases(seed, wide=False):
     """Random jobs over every lifting size of both base graphs, shared over CASES cases."""
     rng = np.random.default_rng(seed)
     cases = []
@@ -81,6 +112,9 @@ def soak_cases(seed):
         generator = generators[number % CASES]
         generator.slots.clear()
         generator.random_job(bg, zc)
+    if wide:
+        for case in cases:
+            add_wide(case, rng, WIDE_EXTRA)
     for case in cases:
         read_faults(case, rng, READ_FAULTS)
     return cases
@@ -149,15 +183,15 @@ def cancel_case(seed):
 
 
 def suite(name, lookaside):
-    match = re.fullmatch(r"(soak|cancel)(\d+)", name)
+    match = re.fullmatch(r"(soak|wide|cancel)(\d+)", name)
     if match is None:
-        raise SystemExit(f"gen_soak_cases: unknown suite {name}, expected soakN or cancelN")
+        raise SystemExit(f"gen_soak_cases: unknown suite {name}, expected soakN, wideN or cancelN")
     kind, seed = match.group(1), int(match.group(2))
     if kind == "cancel":
         if not lookaside:
             raise SystemExit("gen_soak_cases: cancel suites run on the lookaside top only")
         return cancel_case(seed)
-    cases = soak_cases(seed)
+    cases = soak_cases(seed, kind == "wide")
     if not lookaside:
         return cases
     rng = np.random.default_rng(seed + 1)
@@ -168,7 +202,7 @@ def suite(name, lookaside):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", type=Path, required=True)
-    parser.add_argument("--suite", required=True, help="soakN or cancelN, N the seed")
+    parser.add_argument("--suite", required=True, help="soakN, wideN or cancelN, N the seed")
     parser.add_argument("--lookaside", action="store_true", help="write lookaside cases")
     args = parser.parse_args()
     print(f"gen_soak_cases: writing suite {args.suite}", flush=True)
