@@ -473,6 +473,20 @@ listed in ``dv/known_issues.txt``. The same faults also run with
 ``+push_limit`` of 8 to 12, so the jobs resubmitted after the abort take free
 handles.
 
+``make test-soak`` has been run once, on the first 13 lines of the inline list
+and the first 14 of the lookaside list (73 runs). The two builds took about
+three minutes each, the inline runs 24 minutes and the lookaside runs 44
+minutes, of which one run took 27 minutes to reach the watchdog. 57 runs
+passed: 24 inline runs with 1,541 jobs and 1,571 code blocks, and 33
+lookaside runs with 2,017 jobs and 2,116 code blocks, counted once per case.
+No result was compared wrong. The 15 inline lane-fault runs stopped at a
+refused push, and one lookaside run with two lane faults
+(``soak2107/half_high/mixed0``) ended at the watchdog because the host
+model, after the abort entry, waits for RING_TAIL to reach RING_HEAD without
+taking completion entries. Both are listed in ``dv/known_issues.txt``. The
+push-limited lines, the wide suites and ``soak2115`` were added after that
+run and have not been run.
+
 Formal proofs
 -------------
 
