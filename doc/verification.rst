@@ -448,12 +448,14 @@ Soak runs
 ``make test-soak`` runs random cases on seeds of their own on both tops,
 outside CI, and compares every result with the model as ``make test-top``
 does. ``dv/tb/gen_soak_cases.py --suite soakN`` writes three cases of random
-jobs drawn from seed N as in the ``random`` suite, with C up to 6 and
-EPOCH_JOBS drawn from 1 to 8. New data is added at every lifting size that
-the draw left out, so each suite holds every lifting size of both base graphs
-except Zc 2 on BG2, and two soft-buffer bursts that a retransmission reads
-answer SLVERR. With ``--lookaside`` the same cases get ring sizes of 2 to 64
-entries, and ``--suite cancelN`` writes the ``cancel_reuse`` case with drawn
+jobs drawn from seed N as in the ``random`` suite, with EPOCH_JOBS drawn from
+1 to 8. New data is added at every lifting size that the draw left out, so
+each suite holds every lifting size of both base graphs except Zc 2 on BG2,
+and two soft-buffer bursts that a retransmission reads answer SLVERR. The
+lifting-size jobs and the corners fill each case, so nearly every job has
+C of 1 (98 % in the run below). ``--suite wideN`` adds 24 jobs a case with C
+of 2 to 6 and their retransmissions. With ``--lookaside`` the cases get ring
+sizes of 2 to 64 entries, and ``--suite cancelN`` writes the ``cancel_reuse`` case with drawn
 base graphs, sizes, Qm, layers and G, and rv 1 to 3 retransmissions among the
 jobs written after the abort. ``dv/tb/soak_tests.txt`` and
 ``dv/tb/lookaside_soak_tests.txt`` give each run its soft-buffer read latency,
@@ -479,8 +481,8 @@ three minutes each, the inline runs 24 minutes and the lookaside runs 44
 minutes, of which one run took 27 minutes to reach the watchdog. 57 runs
 passed: 24 inline runs with 1,541 jobs and 1,571 code blocks, and 33
 lookaside runs with 2,017 jobs and 2,116 code blocks, counted once per case.
-No result was compared wrong. The 15 inline lane-fault runs stopped at a
-refused push, and one lookaside run with two lane faults
+No result was compared wrong. 15 of the 21 inline lane-fault runs stopped at
+a refused push, and one lookaside run with two lane faults
 (``soak2107/half_high/mixed0``) ended at the watchdog because the host
 model, after the abort entry, waits for RING_TAIL to reach RING_HEAD without
 taking completion entries. Both are listed in ``dv/known_issues.txt``. The
