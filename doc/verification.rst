@@ -487,7 +487,16 @@ a refused push, and one lookaside run with two lane faults
 model, after the abort entry, waits for RING_TAIL to reach RING_HEAD without
 taking completion entries. Both are listed in ``dv/known_issues.txt``. The
 push-limited lines, the wide suites and ``soak2115`` were added after that
-run and have not been run.
+run. Of them, ``soak1114``, ``soak1119``, ``wide1120`` and ``wide2116`` were
+then run through ``dv/tb/run_cases.py`` with the arguments of ``make
+test-soak``, on the two builds of that run. No SystemVerilog file had changed
+since, but make would have built both testbenches again after the make-file
+changes, and the shared build slot was not free in time. The 9 inline runs
+took 8 minutes and the 3 lookaside runs 8 minutes. 10 passed (inline 529
+jobs and 669 code blocks, lookaside 258 jobs and 399 code blocks). Two
+``soak1119`` runs stopped at a refused push after their second abort, where
+the push limit no longer holds, and are listed too. ``soak1115`` to
+``soak1118`` and ``soak2115`` have not been run.
 
 Formal proofs
 -------------
