@@ -442,6 +442,62 @@ half a job read, the active rows) and stops if the model disagrees.
 NO_LIFTING has no case: with the segmentation rule every K' fits a lifting
 size, so no descriptor reaches it.
 
+Soak runs
+~~~~~~~~~
+
+``make test-soak`` runs random cases on seeds of their own on both tops,
+outside CI, and compares every result with the model as ``make test-top``
+does. ``dv/tb/gen_soak_cases.py --suite soakN`` writes three cases of random
+jobs drawn from seed N as in the ``random`` suite, with EPOCH_JOBS drawn from
+1 to 8. New data is added at every lifting size that the draw left out, so
+each suite holds every lifting size of both base graphs except Zc 2 on BG2,
+and two soft-buffer bursts that a retransmission reads answer SLVERR. The
+lifting-size jobs and the corners fill each case, so nearly every job has
+C of 1 (98 % in the run below). ``--suite wideN`` adds 24 jobs a case with C
+of 2 to 6 and their retransmissions. With ``--lookaside`` the cases get ring
+sizes of 2 to 64 entries, and ``--suite cancelN`` writes the ``cancel_reuse`` case with drawn
+base graphs, sizes, Qm, layers and G, and rv 1 to 3 retransmissions among the
+jobs written after the abort. ``dv/tb/soak_tests.txt`` and
+``dv/tb/lookaside_soak_tests.txt`` give each run its soft-buffer read latency,
+stalls, write-response delay and read interleaving, and some runs the reset
+passes or lane faults forced by the testbench with the repair they must end
+in. Both tops have one clock and one reset, so the reset passes reach every
+clock domain. The runs go two at a time (``SOAK_JOBS``) with a watchdog of
+4,000,000 cycles, and the results are in ``test-soak-inline.txt`` and
+``test-soak-lookaside.txt`` in the results folder. ``SOAK_TESTS`` and
+``SOAK_LA_TESTS`` name other run lists.
+
+The inline lane-fault runs without a push limit let the MAC fill all 32
+handles before the abort. After the abort the MAC pushes into the handle of
+a cancelled job whose packet is still streamed, the block refuses the push,
+and the MAC model, which does not retry, stops the run. These runs are
+listed in ``dv/known_issues.txt``. The same faults also run with
+``+push_limit`` of 8 to 12, so the jobs resubmitted after the abort take free
+handles.
+
+``make test-soak`` has been run once, on the first 13 lines of the inline list
+and the first 14 of the lookaside list (73 runs). The two builds took about
+three minutes each, the inline runs 24 minutes and the lookaside runs 44
+minutes, of which one run took 27 minutes to reach the watchdog. 57 runs
+passed: 24 inline runs with 1,541 jobs and 1,571 code blocks, and 33
+lookaside runs with 2,017 jobs and 2,116 code blocks, counted once per case.
+No result was compared wrong. 15 of the 21 inline lane-fault runs stopped at
+a refused push, and one lookaside run with two lane faults
+(``soak2107/half_high/mixed0``) ended at the watchdog because the host
+model, after the abort entry, waits for RING_TAIL to reach RING_HEAD without
+taking completion entries. Both are listed in ``dv/known_issues.txt``. The
+push-limited lines, the wide suites and ``soak2115`` were added after that
+run. Of them, ``soak1114``, ``soak1119``, ``wide1120`` and ``wide2116`` were
+then run through ``dv/tb/run_cases.py`` with the arguments of ``make
+test-soak``, on the two builds of that run. No SystemVerilog file had changed
+since, but make would have built both testbenches again after the make-file
+changes, and the shared build slot was not free in time. The 9 inline runs
+took 8 minutes and the 3 lookaside runs 8 minutes. 10 passed (inline 529
+jobs and 669 code blocks, lookaside 258 jobs and 399 code blocks). Two
+``soak1119`` runs stopped at a refused push after their second abort, where
+the push limit no longer holds, and are listed too. ``soak1115`` to
+``soak1118`` and ``soak2115`` have not been run.
+
 Formal proofs
 -------------
 
