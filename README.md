@@ -139,10 +139,15 @@ Working and tested (`make test` unless noted):
   the zero-syndrome rule, the context flip and epoch commit, the soft-buffer
   slot reservation, job handle ownership, FIFO order and the abort order of
   the output unit, each with a concurrent-assertion twin in its unit's bound
-  checker. The rate-recovery invariant (every circular-buffer position takes
-  its LLRs exactly once, fillers read as zero) has a harness and a
-  scoreboard twin in the bound checker, but no proof in `make formal` (see
-  the known issues).
+  checker. The rate-recovery invariant is proved in part: the count of
+  LLRs that every rank of an intake buffer takes, bounded, for two listed
+  jobs at Zc 3 and 2, and the zero read of fillers and positions past Ncb,
+  unbounded, for any rank map that the setup forms. The sums themselves
+  and other jobs are not proved (see the known issues);
+- random soak runs of both tops on seeds of their own (`make test-soak`,
+  outside CI): 67 of 85 runs pass, with 4,345 jobs and 4,755 code blocks,
+  and no result compared wrong; the other 18 stop in the testbench's MAC
+  and host models after an abort (see the known issues).
 
 ## Results
 
@@ -268,63 +273,55 @@ Synthesis estimate at the slow corner before placement, 3,000 ps clock
 (`make synth`, outside CI; details in `doc/implementation.rst`). The full
 core is synthesized hierarchically: each unique module is mapped once (the
 400 lanes are one `sx_np_lane`) and OpenSTA times the stitched netlist, so
-paths that cross unit boundaries are timed too. The check-store enable and
-address of the node-processor array are registered beside each slice of
-three macro columns, formed a cycle early from phase-1 fields that the
-sequencer gives two cycles ahead, and each group registers its column index
-and slot. The table gives the full-core run on the RTL before the longer
-group test and the rate recovery change ("68a08e7" below), and those two
-changes synthesized on their own. A full-core run on the final RTL
-(`make synth UNIT=sx_ldpc_inline` at 920d701, the RTL of this README apart
-from lint waivers) gave 1,782,696 cells, 167,561 flops, 527 macros and
-434,797 µm², with a worst slack of 471.5 ps and no failing endpoint (Yosys
-56 min at 2.3 GB, OpenSTA 4 min at 6.6 GB). Its worst path runs from the
-array's group-test beat register to a Q RAM macro, and its units give:
-`sx_np_array` 653,504 cells and 471.5 ps, `sx_rate_recovery` 167,918 cells
-and 983.9 ps, `sx_llr_intake` 105,143 cells and 867.3 ps, `sx_online_test`
-14,295 cells and 1,935.2 ps, every other unit within 2 % of the cells below
-and above 970 ps.
+paths that cross unit boundaries are timed too. Both tops were synthesized
+on fa0d56a, the RTL of this README apart from the lane-count parameter of
+the rate recovery's accumulation (see below) and checker and testbench
+files, and both meet the clock with no failing endpoint:
 
-| Unit | Cells | Macros | Area (µm²) | Worst slack (ps) | Run |
-|---|---|---|---|---|---|
-| sx_job_front | 71,049 | 9 | 12,514 | 993.2 | in the full core, 68a08e7 |
-| sx_llr_intake | 61,323 | 0 | 9,046 | 1,154.4 | in the full core, 68a08e7 |
-| sx_llr_intake, with the straddling-beat write | 101,519 | 0 | 13,181 | 516.1 | `make synth UNITS=sx_llr_intake` |
-| sx_rate_recovery | 77,749 | 64 | 27,067 | 891.8 | in the full core, 68a08e7 |
-| sx_rate_recovery, with the second accumulation port | 162,678 | 64 | 36,779 | 250.6 | `make synth UNITS=sx_rate_recovery` |
-| sx_harq_combiner | 185,593 | 36 | 34,672 | 1,239.1 | in the full core, 68a08e7 |
-| sx_llr_store | 95,142 | 252 | 80,607 | 1,770.8 | in the full core, 68a08e7 |
-| sx_layer_seq | 60,890 | 0 | 7,327 | 1,779.4 | in the full core, 68a08e7 |
-| sx_shift_network | 369,695 | 0 | 42,157 | 1,753.9 | in the full core, 68a08e7 |
-| sx_np_array | 626,011 | 162 | 194,221 | 1,136.7 | in the full core, 68a08e7 |
-| sx_np_lane, with the group-test old-state read through the store slot | 1,605 | 0 | not recorded | 311.6 | `make synth UNITS=sx_np_lane` |
-| sx_crc_output | 60,659 | 4 | 9,400 | 1,570.9 | in the full core, 68a08e7 |
-| sx_online_test | 14,151 | 0 | 1,760 | 1,944.7 | in the full core, 68a08e7 |
-| sx_online_test, 288-beat column test | 13,163 | 0 | not recorded | 999.2 | `make synth UNITS=sx_online_test` |
-| sx_ldpc_core under sx_ldpc_inline | 1,622,332 (156,957 flops) | 527 | 418,778 | 514.8, no failing endpoint | `make synth UNIT=sx_ldpc_inline` at 68a08e7; Yosys 25 min at 1.9 GB, OpenSTA 3.5 min at 6.1 GB |
-| sx_ldpc_lookaside with the core | 1,895,478 (181,710 flops) | 552 | 456,429 | 19.9 (492.4 register to register), no failing endpoint | `make synth UNIT=sx_ldpc_lookaside` at 50d1201 (before the group-test select registers and the rank-word fix); Yosys 29 min at 2.3 GB, OpenSTA 4.4 min at 7.0 GB |
-| sx_shift_network with the group-test selects registered in each group | 369,413 (22,736 flops) | 0 | 42,150 | 1,189.4 (2,267.3 register to register) | `make synth UNIT=sx_shift_top`; 787.5 ps before the change |
+| Top | Cells | Flops | Macros | Area (µm²) | Worst slack (ps) | Register to register (ps) | Make target, run time |
+|---|---|---|---|---|---|---|---|
+| `sx_ldpc_inline` | 1,782,707 | 167,633 | 527 | 435,020 | 493.1 | 493.1 | `make synth UNIT=sx_ldpc_inline`; Yosys 28 min at 2.3 GB, OpenSTA 234 s at 6.6 GB |
+| `sx_ldpc_lookaside` | 1,899,238 | 181,782 | 552 | 456,965 | 19.9 | 493.1 | `make synth UNIT=sx_ldpc_lookaside`; Yosys 30 min at 2.4 GB, OpenSTA 242 s at 7.0 GB |
 
-The worst path of both tops runs from an APB input to `apb_pslverr` within
-the 1,200 ps input and output budgets of `syn/constraint.sdc` (19.9 ps of
-margin on the lookaside top). The worst register-to-register path of the
-inline core (891.8 ps) runs from the combiner's slot-buffer ring through the
-combine pass to the read address of the rate recovery's intake-buffer
-macros. The second accumulation port of the new rate recovery doubles its
-size, and its own worst path (250.6 ps) runs from the combiner's buffer read
-port through the rank map to a RAM address, now a three-way select.
+The worst register-to-register path of both tops runs from the array's
+group-test beat register (`test_beat`) to the read enable of the Q RAM
+macros, which one gate drives to all 69 macros. The worst path of the
+lookaside top runs from `apb_paddr[0]` through the ring registers' address
+decode and the core's register decode to `apb_pslverr`, port to port within
+the 1,200 ps input and output budgets of `syn/constraint.sdc`. The inline
+top's worst port path (`apb_penable` to `apb_pslverr`) has 514.8 ps.
 
-The lookaside run at 50d1201 gives these units of the core: `sx_np_array`
-685,339 cells and 492.4 ps, `sx_harq_combiner` 184,907 and 1,201.4 ps,
-`sx_rate_recovery` 168,981 and 915.7 ps, `sx_llr_intake` 105,170 and
-803.4 ps, `sx_job_front` 71,519 and 624.4 ps, every other unit of the core
-above 1,700 ps. The lookaside units give `sx_out_dma` 44,027 cells and
-1,302.7 ps, `sx_intake_dma` 22,442 and 1,032.3 ps, `sx_front_ring` 11,607
-and 732.7 ps, `sx_host_arbiter` 2,765 and 1,588.0 ps and
-`sx_front_ring_regs` 2,082 and 938.2 ps. A synthesis of the inline top on
-the final RTL (aa88944, Yosys 28 min at 2.3 GB) gave 1,780,632 cells and
-the netlist of the gate-level runs. Its OpenSTA step was stopped to keep the
-shared machine's memory for the layouts, so it has no timing figure.
+The units in the stitched netlists (cells, flops, macros and area from the
+inline run for the core, from the lookaside run for the lookaside units; a
+unit's slack includes the instances below it):
+
+| Unit | Cells | Flops | Macros | Area (µm²) | Slack, inline top (ps) | Slack, lookaside top (ps) |
+|---|---|---|---|---|---|---|
+| sx_job_front | 71,253 | 12,867 | 9 | 12,531 | 999.3 | 644.5 |
+| sx_llr_intake | 106,117 | 13,975 | 0 | 13,858 | 839.4 | 791.8 |
+| sx_rate_recovery | 167,621 | 14,004 | 64 | 37,406 | 1,066.3 | 1,091.6 |
+| sx_harq_combiner | 184,177 | 28,104 | 36 | 34,550 | 1,222.1 | 1,201.7 |
+| sx_llr_store | 95,104 | 8,592 | 252 | 80,607 | 1,952.5 | 1,952.5 |
+| sx_layer_seq | 61,313 | 5,736 | 0 | 7,372 | 2,146.0 | 2,112.8 |
+| sx_shift_network | 369,565 | 22,736 | 0 | 42,164 | 2,005.5 | 2,001.0 |
+| sx_np_array | 651,424 | 51,286 | 162 | 195,222 | 493.1 | 493.1 |
+| sx_crc_output | 60,630 | 8,820 | 4 | 9,400 | 1,572.0 | 1,755.6 |
+| sx_online_test | 15,433 | 1,505 | 0 | 1,900 | 1,956.3 | 1,924.7 |
+| sx_front_ring_regs | 2,082 | 338 | 0 | 288 | not in this top | 938.2 |
+| sx_front_ring | 11,607 | 1,916 | 0 | 1,531 | not in this top | 732.7 |
+| sx_intake_dma | 22,442 | 3,766 | 16 | 7,465 | not in this top | 793.3 |
+| sx_out_dma | 44,027 | 8,026 | 9 | 8,638 | not in this top | 779.4 |
+| sx_host_arbiter | 2,765 | 103 | 0 | 245 | not in this top | 1,423.0 |
+
+In the lookaside run the array maps to 687,199 cells against 651,424 in the
+inline run, and every other core unit within 1.5 %; the difference was not
+traced. The netlist of aa88944, whose RTL differs from fa0d56a only in the
+shift network's load decode, timed again with `SYN_TIMING_ONLY=1`, gives
+1,780,632 cells and the same 493.1 ps. The check-store enable and address
+of the node-processor array are registered beside each slice of three macro
+columns, formed a cycle early from phase-1 fields that the sequencer gives
+two cycles ahead, and each group registers its column index and slot; the Q
+RAM read enable is not yet registered that way.
 
 Layout (`make pnr`, outside CI, stock OpenROAD flow on ASAP7, WC and BC
 corners, 3,000 ps). A unit of more than about 40,000 cells is laid out
@@ -383,7 +380,7 @@ Coverage and proofs (in CI):
 | lines of the shipped RTL | 98.8 % (5,240 of 5,303) | 90 % | `make coverage` |
 | branches of the shipped RTL | 98.0 % (13,178 of 13,441) | 90 % | `make coverage` |
 | cover points of the test plan hit | 67 of 67 | every point | `make coverage` |
-| proofs | 11 of 11 pass: 4 unbounded (k-induction), 4 FIFO depths (PDR), 3 bounded at 7, 11 and 16 cycles; the rate-recovery invariant has none | every property of the test plan | `make formal`, 174 s on two cores |
+| proofs | 14 of 14 pass: 5 unbounded (k-induction), 4 FIFO depths (PDR), 5 bounded (the shifter at 7 cycles, the output order at 11, the epoch commit at 16, the rate-recovery count at 29 and 36 for two listed jobs); the rate-recovery sums have none | every property of the test plan | `make formal`, 223 s on two cores |
 | mutants | 30 rows: 26 killed, 2 proved equivalent (rows 19 and 30), 2 waived (rows 28 and 31) | 30, at most two waivers | `make test` (`test-mutants`) |
 
 The top-level testbenches are built with line coverage and the cover
@@ -489,10 +486,10 @@ summary:
   close.
 - The layer-order ROM holds 135,706 bits in gates with the gapped orders.
 - The worst path of the lookaside top (an APB input to `apb_pslverr`, port
-  to port) has 19.9 ps of margin within the port budgets
-  (`make synth UNIT=sx_ldpc_lookaside` at 50d1201). No timing figure of
-  the full core exists on the final RTL, which adds the group-test select
-  registers and the rank-word fix to that commit.
+  to port) has 19.9 ps of margin within the port budgets, and the worst
+  register-to-register path of both tops (493.1 ps) drives the read enable
+  of all 69 Q RAM macros from one gate (`make synth` on fa0d56a, before
+  placement).
 - Every first-stage select and load of the shift network leaves a register
   of its own group in both modes, and the sweep engine gives the group
   test's steering fields a cycle ahead from registers. Synthesis maps the
@@ -517,17 +514,32 @@ summary:
   flow warns that three arcs of the fast library are missing from the slow
   one.
 - Gate-level simulation (`make gls`): the decode and reset-from-X checks
-  pass on the netlist of aa88944, and `make gls-models` passes. The
-  gate-level runs are zero-delay and check the netlist at its ports only,
-  and the netlist has no timing figure (see the synthesis text).
-- Formal (`make formal`): no proof in CI of "every circular-buffer
-  position takes its LLRs exactly once and fillers hold zero" (rate
-  recovery). Its harness (`dv/formal/raterec/`) is run by hand: the value
-  search found the sign-extension case above at step 25, and after the fix
-  a rerun had not finished step 25 after 35 minutes; the count search and
-  the setup proof's induction step do not finish in the time `make formal`
-  allows. The shifter bijection, the epoch commit rule and the abort order
-  of the output unit are bounded proofs (7, 16 and 11 cycles).
+  pass on the netlist of aa88944, and `make gls-models` passes on fa0d56a.
+  `make gls-decode` and `make gls-reset` were not run on the netlist of
+  fa0d56a (whose RTL differs from aa88944 in the shift network's load
+  decode only) for lack of memory beside the layouts. The gate-level runs
+  are zero-delay and check the netlist at its ports only.
+- Formal (`make formal`): the rate-recovery invariant is proved only in
+  part. The count of LLRs on every rank holds for two listed jobs (Zc 3
+  and Zc 2) up to 29 and 36 cycles, four more listed jobs pass by hand, and
+  the zero read of fillers and positions past Ncb is proved for every rank
+  map. The sums and their saturation, jobs outside the list, several code
+  blocks in a row and a reset mid-transmission have no proof: the value
+  search and the count over free jobs do not finish in the time `make
+  formal` allows, and the scoreboard twins (`a_position_once`,
+  `a_rank_count`, `a_filler_zero`) check them in simulation only. The
+  shifter bijection, the epoch commit rule and the abort order of the
+  output unit are bounded proofs (7, 16 and 11 cycles).
+- Soak (`make test-soak`, outside CI): 17 inline runs stop when the MAC
+  model, which does not retry a refused push as the case format asks, has a
+  push into the handle of a cancelled job refused while that job's LLR
+  packet is still streamed; the spec keeps such a handle in use, so the
+  refusal may be right, and whether the handle is freed later is not seen.
+  One lookaside run hangs until the watchdog: after an abort the host model
+  waits for RING_TAIL to reach RING_HEAD without taking completion entries,
+  while the block, as the spec allows, writes none into the full completion
+  ring. Both causes were found by reading the testbench; neither model was
+  changed, so neither run shows that the block recovers.
 - Coverage: the cover point of a lane failing inside an epoch after the
   spare is taken is hit by one lookaside run only, and cover points stop
   counting while a shifter fault has the assertions turned off.
