@@ -3,116 +3,142 @@
 module sx_raterec_accum
   import sx_pkg::*;
   import sx_raterec_pkg::*;
-(
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic       [ACCUM_PORTS-1:0] piece_valid,
-    input  piece_t     [ACCUM_PORTS-1:0] piece,
-    input  rank_maps_t                   rank_map,
-    output logic                         done_valid,
-    output full_t                        done,
-    input  logic                         rd_en,
-    input  logic                         rd_buffer,
-    input  logic       [IBUF_ADDR_W-1:0] rd_word,
-    output word_t                        rd_data,
-    input  logic                         release_valid,
-    input  logic                         release_buffer
+#(
+    parameter int WORD_LANES = SB_POS_PER_BEAT,
+    localparam int WORD_LANE_W = $clog2(WORD_LANES),
+    localparam int WORD_COUNT_W = WORD_LANE_W + 1,
+    localparam type buffer_word_t = logic [WORD_LANES-1:0][LLR_W-1:0],
+    // Same fields as piece_t, at the word size of this instance
+    localparam type accum_piece_t = struct packed {
+      logic                    buffer;
+      pos_t                    pos;
+      logic [WORD_COUNT_W-1:0] count;
+      logic [WORD_LANE_W-1:0]  offset;
+      logic [WORD_COUNT_W-1:0] wrap_count;
+      logic [WORD_LANE_W-1:0]  wrap_offset;
+      buffer_word_t            llr;
+      logic                    cb_end;
+      cb_tag_t                 tag;
+    }
+) (
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic         [ACCUM_PORTS-1:0] piece_valid,
+    input  accum_piece_t [ACCUM_PORTS-1:0] piece,
+    input  rank_maps_t                     rank_map,
+    output logic                           done_valid,
+    output full_t                          done,
+    input  logic                           rd_en,
+    input  logic                           rd_buffer,
+    input  logic         [IBUF_ADDR_W-1:0] rd_word,
+    output buffer_word_t                   rd_data,
+    input  logic                           release_valid,
+    input  logic                           release_buffer
 );
 
   localparam int IBUF_BANK_WORDS = IBUF_WORDS / IBUF_BANKS;
-  localparam int LANE_LIMIT_W = LANE_SEL_W + 1;
+  localparam int LANE_LIMIT_W = WORD_LANE_W + 1;
   localparam int PORTS = ACCUM_PORTS;
+
+  typedef logic [WORD_LANES-1:0] word_mask_t;
+  typedef buffer_word_t [IBUF_BANKS-1:0] bank_data_t;
+
+  // Refuse a word that is not a power of two lanes, which the rotates and the
+  // lane select of a position assume
+  if (WORD_LANES != (1 << WORD_LANE_W)) begin : g_word_lanes_check
+    $error("sx_raterec_accum: WORD_LANES must be a power of two");
+  end
 
   // Rank word index of a combiner read, where -1 means no word
   typedef logic signed [IBUF_ADDR_W:0] rank_word_t;
 
   // Read stage
-  logic        [       PORTS-1:0]                  x_valid;
-  piece_t      [       PORTS-1:0]                  x;
-  logic        [       PORTS-1:0][IBUF_ADDR_W-1:0] x_word;
-  logic        [       PORTS-1:0][RUN_COUNT_W-1:0] x_end;
-  logic        [       PORTS-1:0]                  x_spill;
-  logic        [       PORTS-1:0][ IBUF_BANKS-1:0] x_en;
-  bank_addr_t  [       PORTS-1:0][ IBUF_BANKS-1:0] x_addr;
-  lane_mask_t  [       PORTS-1:0][ IBUF_BANKS-1:0] x_mask;
-  logic        [       PORTS-1:0][ IBUF_BANKS-1:0] x_written;
-  logic        [       PORTS-1:0][ IBUF_BANKS-1:0] x_match_c;
-  logic        [       PORTS-1:0][ IBUF_BANKS-1:0] x_match_w;
-  word_t       [       PORTS-1:0]                  x_rotated;
-  lane_mask_t  [       PORTS-1:0]                  first_lanes;
-  lane_mask_t  [       PORTS-1:0]                  second_lanes;
-  logic        [       PORTS-1:0]                  x_at_zero;
-  logic        [       PORTS-1:0]                  x_zero_en;
-  lane_mask_t  [       PORTS-1:0]                  x_zero_mask;
-  word_t       [       PORTS-1:0]                  x_zero_llr;
+  logic         [       PORTS-1:0]                   x_valid;
+  accum_piece_t [       PORTS-1:0]                   x;
+  logic         [       PORTS-1:0][ IBUF_ADDR_W-1:0] x_word;
+  logic         [       PORTS-1:0][WORD_COUNT_W-1:0] x_end;
+  logic         [       PORTS-1:0]                   x_spill;
+  logic         [       PORTS-1:0][  IBUF_BANKS-1:0] x_en;
+  bank_addr_t   [       PORTS-1:0][  IBUF_BANKS-1:0] x_addr;
+  word_mask_t   [       PORTS-1:0][  IBUF_BANKS-1:0] x_mask;
+  logic         [       PORTS-1:0][  IBUF_BANKS-1:0] x_written;
+  logic         [       PORTS-1:0][  IBUF_BANKS-1:0] x_match_c;
+  logic         [       PORTS-1:0][  IBUF_BANKS-1:0] x_match_w;
+  buffer_word_t [       PORTS-1:0]                   x_rotated;
+  word_mask_t   [       PORTS-1:0]                   first_lanes;
+  word_mask_t   [       PORTS-1:0]                   second_lanes;
+  logic         [       PORTS-1:0]                   x_at_zero;
+  logic         [       PORTS-1:0]                   x_zero_en;
+  word_mask_t   [       PORTS-1:0]                   x_zero_mask;
+  buffer_word_t [       PORTS-1:0]                   x_zero_llr;
 
   // Add stage
-  logic        [       PORTS-1:0]                  c_valid;
-  logic        [       PORTS-1:0]                  c_buffer;
-  logic        [       PORTS-1:0][ IBUF_BANKS-1:0] c_en;
-  bank_addr_t  [       PORTS-1:0][ IBUF_BANKS-1:0] c_addr;
-  lane_mask_t  [       PORTS-1:0][ IBUF_BANKS-1:0] c_mask;
-  logic        [       PORTS-1:0][ IBUF_BANKS-1:0] c_written;
-  logic        [       PORTS-1:0][ IBUF_BANKS-1:0] c_from_w;
-  logic        [       PORTS-1:0][ IBUF_BANKS-1:0] c_from_w2;
-  word_t       [       PORTS-1:0]                  c_llr;
-  logic        [       PORTS-1:0]                  c_end;
-  cb_tag_t     [       PORTS-1:0]                  c_tag;
-  bank_words_t [       PORTS-1:0]                  c_base;
-  bank_words_t [       PORTS-1:0]                  c_sum;
+  logic         [       PORTS-1:0]                   c_valid;
+  logic         [       PORTS-1:0]                   c_buffer;
+  logic         [       PORTS-1:0][  IBUF_BANKS-1:0] c_en;
+  bank_addr_t   [       PORTS-1:0][  IBUF_BANKS-1:0] c_addr;
+  word_mask_t   [       PORTS-1:0][  IBUF_BANKS-1:0] c_mask;
+  logic         [       PORTS-1:0][  IBUF_BANKS-1:0] c_written;
+  logic         [       PORTS-1:0][  IBUF_BANKS-1:0] c_from_w;
+  logic         [       PORTS-1:0][  IBUF_BANKS-1:0] c_from_w2;
+  buffer_word_t [       PORTS-1:0]                   c_llr;
+  logic         [       PORTS-1:0]                   c_end;
+  cb_tag_t      [       PORTS-1:0]                   c_tag;
+  bank_data_t   [       PORTS-1:0]                   c_base;
+  bank_data_t   [       PORTS-1:0]                   c_sum;
 
   // Write stage and the word written the cycle before
-  logic        [       PORTS-1:0]                  w_valid;
-  logic        [       PORTS-1:0]                  w_buffer;
-  logic        [       PORTS-1:0][ IBUF_BANKS-1:0] w_en;
-  bank_addr_t  [       PORTS-1:0][ IBUF_BANKS-1:0] w_addr;
-  bank_words_t [       PORTS-1:0]                  w_data;
-  logic        [       PORTS-1:0]                  w_end;
-  cb_tag_t     [       PORTS-1:0]                  w_tag;
-  bank_words_t [       PORTS-1:0]                  w2_data;
-  logic        [IBUF_BUFFERS-1:0][ IBUF_BANKS-1:0] ram_wr_port;
+  logic         [       PORTS-1:0]                   w_valid;
+  logic         [       PORTS-1:0]                   w_buffer;
+  logic         [       PORTS-1:0][  IBUF_BANKS-1:0] w_en;
+  bank_addr_t   [       PORTS-1:0][  IBUF_BANKS-1:0] w_addr;
+  bank_data_t   [       PORTS-1:0]                   w_data;
+  logic         [       PORTS-1:0]                   w_end;
+  cb_tag_t      [       PORTS-1:0]                   w_tag;
+  bank_data_t   [       PORTS-1:0]                   w2_data;
+  logic         [IBUF_BUFFERS-1:0][  IBUF_BANKS-1:0] ram_wr_port;
 
   // Rank word zero of each buffer, kept in flops
-  logic        [       PORTS-1:0]                  c_zero_en;
-  lane_mask_t  [       PORTS-1:0]                  c_zero_mask;
-  word_t       [       PORTS-1:0]                  c_zero_llr;
-  word_t       [       PORTS-1:0]                  c_zero_sum;
-  word_t       [IBUF_BUFFERS-1:0]                  zero_word;
-  logic        [IBUF_BUFFERS-1:0]                  zero_written;
-  word_t       [IBUF_BUFFERS-1:0]                  zero_value;
-  logic                                            q_lower_zero;
-  logic                                            q_upper_zero;
+  logic         [       PORTS-1:0]                   c_zero_en;
+  word_mask_t   [       PORTS-1:0]                   c_zero_mask;
+  buffer_word_t [       PORTS-1:0]                   c_zero_llr;
+  buffer_word_t [       PORTS-1:0]                   c_zero_sum;
+  buffer_word_t [IBUF_BUFFERS-1:0]                   zero_word;
+  logic         [IBUF_BUFFERS-1:0]                   zero_written;
+  buffer_word_t [IBUF_BUFFERS-1:0]                   zero_value;
+  logic                                              q_lower_zero;
+  logic                                              q_upper_zero;
 
   // Valid flags and RAM ports
-  logic        [IBUF_BUFFERS-1:0][ IBUF_WORDS-1:0] written;
-  logic        [IBUF_BUFFERS-1:0][ IBUF_BANKS-1:0] ram_rd_en;
-  bank_addr_t  [IBUF_BUFFERS-1:0][ IBUF_BANKS-1:0] ram_rd_addr;
-  word_t       [IBUF_BUFFERS-1:0][ IBUF_BANKS-1:0] ram_rd_data;
-  logic        [IBUF_BUFFERS-1:0][ IBUF_BANKS-1:0] ram_wr_en;
-  bank_addr_t  [IBUF_BUFFERS-1:0][ IBUF_BANKS-1:0] ram_wr_addr;
-  word_t       [IBUF_BUFFERS-1:0][ IBUF_BANKS-1:0] ram_wr_data;
+  logic         [IBUF_BUFFERS-1:0][  IBUF_WORDS-1:0] written;
+  logic         [IBUF_BUFFERS-1:0][  IBUF_BANKS-1:0] ram_rd_en;
+  bank_addr_t   [IBUF_BUFFERS-1:0][  IBUF_BANKS-1:0] ram_rd_addr;
+  buffer_word_t [IBUF_BUFFERS-1:0][  IBUF_BANKS-1:0] ram_rd_data;
+  logic         [IBUF_BUFFERS-1:0][  IBUF_BANKS-1:0] ram_wr_en;
+  bank_addr_t   [IBUF_BUFFERS-1:0][  IBUF_BANKS-1:0] ram_wr_addr;
+  buffer_word_t [IBUF_BUFFERS-1:0][  IBUF_BANKS-1:0] ram_wr_data;
 
   // Combiner read
-  rank_map_t                                       p_map;
-  pos_t                                            p_pos;
-  logic                                            p_shifted;
-  logic signed [         NCB_W:0]                  p_base;
-  rank_word_t                                      p_lower;
-  rank_word_t                                      p_upper;
-  bank_addr_t  [  IBUF_BANKS-1:0]                  p_addr;
-  logic                                            q_valid;
-  logic                                            q_buffer;
-  logic                                            q_lower_bank;
-  logic        [             1:0]                  q_written;
-  logic                                            q_shifted;
-  logic        [  LANE_SEL_W-1:0]                  q_rotate;
-  logic        [LANE_LIMIT_W-1:0]                  q_ncb_limit;
-  logic        [LANE_LIMIT_W-1:0]                  q_fill_from;
-  logic        [LANE_LIMIT_W-1:0]                  q_fill_to;
-  word_t                                           q_lower;
-  word_t                                           q_upper;
-  word_t                                           q_window;
-  word_t                                           q_data;
+  rank_map_t                                         p_map;
+  pos_t                                              p_pos;
+  logic                                              p_shifted;
+  logic signed  [         NCB_W:0]                   p_base;
+  rank_word_t                                        p_lower;
+  rank_word_t                                        p_upper;
+  bank_addr_t   [  IBUF_BANKS-1:0]                   p_addr;
+  logic                                              q_valid;
+  logic                                              q_buffer;
+  logic                                              q_lower_bank;
+  logic         [             1:0]                   q_written;
+  logic                                              q_shifted;
+  logic         [ WORD_LANE_W-1:0]                   q_rotate;
+  logic         [LANE_LIMIT_W-1:0]                   q_ncb_limit;
+  logic         [LANE_LIMIT_W-1:0]                   q_fill_from;
+  logic         [LANE_LIMIT_W-1:0]                   q_fill_to;
+  buffer_word_t                                      q_lower;
+  buffer_word_t                                      q_upper;
+  buffer_word_t                                      q_window;
+  buffer_word_t                                      q_data;
 
   // Run one pipeline per port. The two ports never hold the same buffer, so
   // each forwards only from its own stages.
@@ -133,16 +159,16 @@ module sx_raterec_accum
     end
 
     // Split the piece over the two banks
-    assign x_word[port]  = x[port].pos[NCB_W-1:LANE_SEL_W];
-    assign x_end[port]   = RUN_COUNT_W'(x[port].pos[LANE_SEL_W-1:0]) + x[port].count;
-    assign x_spill[port] = x_end[port] > RUN_COUNT_W'(SB_POS_PER_BEAT);
+    assign x_word[port]  = x[port].pos[WORD_LANE_W+:IBUF_ADDR_W];
+    assign x_end[port]   = WORD_COUNT_W'(x[port].pos[WORD_LANE_W-1:0]) + x[port].count;
+    assign x_spill[port] = x_end[port] > WORD_COUNT_W'(WORD_LANES);
 
     always_comb begin
-      for (int lane = 0; lane < SB_POS_PER_BEAT; lane++) begin
-        first_lanes[port][lane] = (LANE_SEL_W'(lane) >= x[port].pos[LANE_SEL_W-1:0]) &&
-            (RUN_COUNT_W'(lane) < x_end[port]);
+      for (int lane = 0; lane < WORD_LANES; lane++) begin
+        first_lanes[port][lane] = (WORD_LANE_W'(lane) >= x[port].pos[WORD_LANE_W-1:0]) &&
+            (WORD_COUNT_W'(lane) < x_end[port]);
         second_lanes[port][lane] = x_spill[port] &&
-            (LANE_SEL_W'(lane) < x_end[port][LANE_SEL_W-1:0]);
+            (WORD_LANE_W'(lane) < x_end[port][WORD_LANE_W-1:0]);
       end
     end
 
@@ -151,9 +177,9 @@ module sx_raterec_accum
     assign x_at_zero[port] = (x_word[port] == '0);
 
     always_comb begin
-      for (int lane = 0; lane < SB_POS_PER_BEAT; lane++) begin
+      for (int lane = 0; lane < WORD_LANES; lane++) begin
         x_zero_mask[port][lane] = x_at_zero[port] ? first_lanes[port][lane] :
-            (RUN_COUNT_W'(lane) < x[port].wrap_count);
+            (WORD_COUNT_W'(lane) < x[port].wrap_count);
       end
     end
 
@@ -178,7 +204,7 @@ module sx_raterec_accum
 
     // Rotate the run onto position lanes
     assign x_rotated[port] = rotate_lanes(
-        x[port].llr, x[port].offset - x[port].pos[LANE_SEL_W-1:0]
+        x[port].llr, x[port].offset - x[port].pos[WORD_LANE_W-1:0]
     );
 
     // Look up valid flags and pieces still in flight
@@ -326,11 +352,10 @@ module sx_raterec_accum
   // positions past the filler reads shift ranks lower, so it straddles two
   // rank words, one in each bank.
   assign p_map = rank_map[rd_buffer];
-  assign p_pos = pos_t'({rd_word, LANE_SEL_W'(0)});
-  assign p_shifted = (p_map.shift != '0) &&
-      ((p_pos + pos_t'(SB_POS_PER_BEAT - 1)) >= p_map.fill_end);
+  assign p_pos = pos_t'({rd_word, WORD_LANE_W'(0)});
+  assign p_shifted = (p_map.shift != '0) && ((p_pos + pos_t'(WORD_LANES - 1)) >= p_map.fill_end);
   assign p_base = (NCB_W + 1)'(p_pos) - (p_shifted ? (NCB_W + 1)'(p_map.shift) : '0);
-  assign p_lower = rank_word_t'(p_base >>> LANE_SEL_W);
+  assign p_lower = rank_word_t'(p_base >>> WORD_LANE_W);
   assign p_upper = p_lower + 1'b1;
   assign p_addr[1] = bank_addr_t'(p_lower >>> 1);
   // Widen the odd bit through a concatenation, because Yosys's slang front end
@@ -368,7 +393,7 @@ module sx_raterec_accum
     for (genvar bank = 0; bank < IBUF_BANKS; bank++) begin : g_bank
       sx_ram_1r1w #(
           .DEPTH(IBUF_BANK_WORDS),
-          .WIDTH($bits(word_t))
+          .WIDTH($bits(buffer_word_t))
       ) u_ram (
           .clk    (clk),
           .rd_en  (ram_rd_en[buffer][bank]),
@@ -381,10 +406,38 @@ module sx_raterec_accum
     end
   end
 
+  // Rotate toward lane 0 in log2(lanes) stages: lane l takes lane l + amount.
+  // An indexed part-select per lane would build a full mux for every lane.
+  function automatic buffer_word_t rotate_lanes(buffer_word_t data, logic [WORD_LANE_W-1:0] amount);
+    buffer_word_t stage;
+    stage = data;
+    for (int bit_index = 0; bit_index < WORD_LANE_W; bit_index++) begin
+      if (amount[bit_index]) begin
+        stage = buffer_word_t'({stage, stage} >> (LLR_W << bit_index));
+      end
+    end
+    return stage;
+  endfunction
+
+  // Take a word of lanes from two adjacent words, starting at lane amount of
+  // the lower
+  function automatic buffer_word_t window_lanes(buffer_word_t lower, buffer_word_t upper,
+                                                logic [WORD_LANE_W-1:0] amount);
+    logic [2*WORD_LANES*LLR_W-1:0] stage;
+    stage = {upper, lower};
+    for (int bit_index = 0; bit_index < WORD_LANE_W; bit_index++) begin
+      if (amount[bit_index]) begin
+        stage = stage >> (LLR_W << bit_index);
+      end
+    end
+    return stage[WORD_LANES*LLR_W-1:0];
+  endfunction
+
   // Add the lanes of a mask with saturation
-  function automatic word_t add_lanes(word_t base, word_t llr, lane_mask_t mask);
-    word_t sum;
-    for (int lane = 0; lane < SB_POS_PER_BEAT; lane++) begin
+  function automatic buffer_word_t add_lanes(buffer_word_t base, buffer_word_t llr,
+                                             word_mask_t mask);
+    buffer_word_t sum;
+    for (int lane = 0; lane < WORD_LANES; lane++) begin
       logic signed [LLR_W:0] total;
       total = (LLR_W + 1)'($signed(base[lane])) + (LLR_W + 1)'($signed(llr[lane]));
       if (!mask[lane]) begin
@@ -405,8 +458,8 @@ module sx_raterec_accum
     if (bound <= start) begin
       return '0;
     end
-    if (bound - start >= pos_t'(SB_POS_PER_BEAT)) begin
-      return LANE_LIMIT_W'(SB_POS_PER_BEAT);
+    if (bound - start >= pos_t'(WORD_LANES)) begin
+      return LANE_LIMIT_W'(WORD_LANES);
     end
     return LANE_LIMIT_W'(bound - start);
   endfunction
@@ -437,7 +490,7 @@ module sx_raterec_accum
       q_lower_zero <= (p_lower == '0);
       q_upper_zero <= (p_upper == '0);
       q_shifted    <= p_shifted;
-      q_rotate     <= p_base[LANE_SEL_W-1:0];
+      q_rotate     <= p_base[WORD_LANE_W-1:0];
       q_ncb_limit  <= lane_limit(p_map.ncb, p_pos);
       q_fill_from  <= lane_limit(p_map.fill_start, p_pos);
       q_fill_to    <= lane_limit(p_map.fill_end, p_pos);
@@ -465,7 +518,7 @@ module sx_raterec_accum
   assign q_window = window_lanes(q_lower, q_upper, q_rotate);
 
   always_comb begin
-    for (int lane = 0; lane < SB_POS_PER_BEAT; lane++) begin
+    for (int lane = 0; lane < WORD_LANES; lane++) begin
       if (LANE_LIMIT_W'(lane) >= q_ncb_limit) begin
         q_data[lane] = '0;
       end else if (LANE_LIMIT_W'(lane) >= q_fill_to) begin

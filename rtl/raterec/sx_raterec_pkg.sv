@@ -18,11 +18,9 @@ package sx_raterec_pkg;
   localparam int ACCUM_PORTS = 2;
 
   typedef logic [SB_POS_PER_BEAT-1:0][LLR_W-1:0] word_t;
-  typedef logic [SB_POS_PER_BEAT-1:0] lane_mask_t;
   typedef logic [IBUF_BANK_ADDR_W-1:0] bank_addr_t;
   typedef logic [ROW_SEL_W-1:0] row_sel_t;
   typedef logic [IBUF_BUFFERS-1:0] ibuf_mask_t;
-  typedef word_t [IBUF_BANKS-1:0] bank_words_t;
 
   // Walk state of one row, its rank and the ranks left before the wrap
   typedef struct packed {
@@ -81,30 +79,5 @@ package sx_raterec_pkg;
     logic    buffer;
     cb_tag_t tag;
   } full_t;
-
-  // Rotate toward lane 0 in log2(lanes) stages: lane l takes lane l + amount.
-  // An indexed part-select per lane would build a full mux for every lane.
-  function automatic word_t rotate_lanes(word_t data, logic [LANE_SEL_W-1:0] amount);
-    word_t stage;
-    stage = data;
-    for (int bit_index = 0; bit_index < LANE_SEL_W; bit_index++) begin
-      if (amount[bit_index]) begin
-        stage = word_t'({stage, stage} >> (LLR_W << bit_index));
-      end
-    end
-    return stage;
-  endfunction
-
-  // Take 64 lanes from two adjacent words, starting at lane amount of the lower
-  function automatic word_t window_lanes(word_t lower, word_t upper, logic [LANE_SEL_W-1:0] amount);
-    logic [2*SB_POS_PER_BEAT*LLR_W-1:0] stage;
-    stage = {upper, lower};
-    for (int bit_index = 0; bit_index < LANE_SEL_W; bit_index++) begin
-      if (amount[bit_index]) begin
-        stage = stage >> (LLR_W << bit_index);
-      end
-    end
-    return stage[SB_POS_PER_BEAT*LLR_W-1:0];
-  endfunction
 
 endpackage
