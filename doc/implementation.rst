@@ -383,6 +383,18 @@ neither is laid out.
      - ``sx_raterec_setup``, laid out as it is
      - the row walk and the accumulation (``sx_raterec_accum``, which holds
        147,142 of the unit's 167,192 cells)
+   * - ``sx_raterec_accum_part``
+     - the accumulation of ``sx_rate_recovery`` (``sx_raterec_accum``)
+     - ``sx_raterec_accum`` built with buffer words of four lanes
+       (``WORD_LANES``) instead of 64, with both accumulation ports and their
+       read, add and write stages, the forwarding from the add and write
+       stages, rank word zero of both buffers in flops, the 792 valid flags
+       of the 396 words of both buffers, and the combiner read. Each bank
+       sits on two ``fakeregfile_128x64`` macros, 8 in all.
+     - 60 of the 64 lanes of every word, with their adds, pipeline flops and
+       macro columns. The lane rotates and the combiner's window keep two of
+       their six mux stages. The job setup and the row walk, which drive the
+       pieces and the rank maps, are ports.
    * - ``sx_harq_plan_part``
      - the planner of ``sx_harq_combiner``
      - ``sx_harq_plan``, with its plan table of two entries brought out flat
@@ -428,7 +440,7 @@ show where the cells of the units behind these parts lie.
      - ``sx_raterec_accum``
      - 147,142
      - 64
-     - none
+     - ``sx_raterec_accum_part``, at four lanes a word
    * -
      - ``sx_raterec_setup``
      - 4,541
@@ -485,12 +497,66 @@ show where the cells of the units behind these parts lie.
      - 0
      - ``sx_lookaside_front_part``
 
-The accumulation of ``sx_rate_recovery`` is one module with no parameter,
-and its two accumulation ports share the valid flags, the flops of rank
-word zero and the combiner read. With its tail port tied off it still
-synthesizes to 90,412 cells (``syn/synth.py unit``, flattened, on a wrapper
-that was not kept). The combine pass of ``sx_harq_combiner`` adds with
-saturation too, and has no repeated sub-module. Neither has a part that fits
+The accumulation of ``sx_rate_recovery`` has no repeated sub-module, and its
+two accumulation ports share the valid flags, the flops of rank word zero
+and the combiner read. With its tail port tied off it still synthesizes to
+90,412 cells (``syn/synth.py unit``, flattened, on a wrapper that was not
+kept). It is laid out instead as a reduced instance through its parameter
+``WORD_LANES``, the lanes of a buffer word. The product keeps the default of
+64 (``SB_POS_PER_BEAT``), at which the module is equivalent to the module
+before the parameter was added. The buffers keep their 396 words at every
+size, so a buffer of four-lane words holds 1,584 positions.
+
+.. list-table:: ``sx_raterec_accum`` by lanes a word (``syn/synth.py unit``
+   on ``sx_raterec_accum_part``, flattened)
+   :header-rows: 1
+
+   * - Lanes
+     - Cells
+     - Flops
+     - Macros
+     - Area (µm²)
+     - Worst slack (ps)
+   * - 4
+     - 17,337
+     - 1,615
+     - 8
+     - 4,263
+     - 878.0
+   * - 8
+     - 24,993
+     - 2,197
+     - 8
+     - 5,197
+     - 893.8
+   * - 16
+     - 41,433
+     - 3,347
+     - 16
+     - 9,282
+     - 901.6
+   * - 64
+     - 150,173
+     - 10,191
+     - 64
+     - 34,713
+     - 536.3
+
+The cells follow about 10,800 + 1,350 L + 141 L log\ :sub:`2` L for L lanes,
+within 1 % at all four sizes. At 64 lanes about 10,800 cells (7 %) do not
+depend on the lane count. They are the valid flags with their set, clear
+and lookup logic, the bank addresses, the forwarding compares and the
+combiner's rank mapping. About 86,400 (58 %) grow with the lanes: the
+saturating adds into both banks and into rank word zero on each port, the
+pipeline flops of the words (about 144 flops a lane) and the combiner's
+lane selects. About 54,100 (36 %) grow with the lanes times the rotate
+stages, in the two rotates of each port and the combiner's window. Only the
+lane count reduces the module in proportion. The LLR width would leave the
+saturation at other bounds, and the buffer depth reaches only the valid
+flags.
+
+The combine pass of ``sx_harq_combiner`` adds with saturation too, and has
+no repeated sub-module and no such parameter, so it has no part that fits
 the memory of a shared machine without a change of RTL. The context table,
 the soft-buffer DMA and ``sx_out_dma`` hold 20,023 to 44,241 cells each,
 more than a part of 5,000 to 16,000 cells, and have not been laid out (see
