@@ -1370,6 +1370,17 @@ cells' own area. Run time and peak memory are those of the whole flow
      - 51 min
      - 5.8 GB
      - passed
+   * - ``sx_raterec_accum_part``
+     - 17,927
+     - 8
+     - 2,149 and 2,247 of macros
+     - 12,278
+     - 477.3 / 1,194.6
+     - 46.7 / 19.9
+     - 0
+     - 53 min
+     - 7.0 GB
+     - passed
 
 The lookaside front part was killed by the kernel's out-of-memory handler in
 the first optimization iteration of detailed routing, while the machine as a
@@ -1380,6 +1391,15 @@ ps of the port budget. The intake part was killed the same way in the third
 optimization iteration of detailed routing, with 295 violations left at 90 %
 of it, after 2 h 32 min at a peak of 7.6 GB, and was not resumed. The HARQ
 planner part and the rate recovery's job setup pass with every net routed.
+
+The four-lane part of the rate-recovery accumulation (``make pnr
+PNR_UNIT=sx_raterec_accum_part PNR_CORES=2``) has every net routed after six
+router iterations (5,699, 889, 743, 58, 1 and 0 violations), which took 40
+minutes at a peak of 7.2 GB in the router. Its worst setup path at WC runs
+from the combiner's ``rd_buffer`` port through the valid-flag lookup into
+``q_written``. Its lane rotates and combiner window have two of the six mux
+stages of the 64-lane module, so their paths are shorter than in the
+product.
 
 ``sx_online_test`` has every net routed. The router needed five iterations
 (4,160, 617, 440, 2 and 0 violations) and 38 minutes, at a peak of 6.2 GB.
