@@ -1395,7 +1395,7 @@ planner part and the rate recovery's job setup pass with every net routed.
 The four-lane part of the rate-recovery accumulation (``make pnr
 PNR_UNIT=sx_raterec_accum_part PNR_CORES=2``) has every net routed after six
 router iterations (5,699, 889, 743, 58, 1 and 0 violations), which took 40
-minutes at a peak of 7.2 GB in the router. Its worst setup path at WC runs
+of the flow's 53 minutes. Its worst setup path at WC runs
 from the combiner's ``rd_buffer`` port through the valid-flag lookup into
 ``q_written``. Its lane rotates and combiner window have two of the six mux
 stages of the 64-lane module, so their paths are shorter than in the
