@@ -4,56 +4,84 @@ module sx_harq_stage_part
   import sx_pkg::*;
   import sx_harq_pkg::*;
 #(
-    localparam int STAGE_W = $bits(stage_plan_t),
-    localparam int PLANE   = 0
+    // Depth of the staging queue in sx_harq_pass
+    localparam int ST_DEPTH = 6,
+    localparam int META_W = $bits(stage_meta_t),
+    localparam int QUEUE_W = META_W + LLR_BEAT,
+    localparam int PLANE = 0
 ) (
-    input  logic                                    clk,
-    input  logic                                    rst_n,
-    // Plan table
-    input  logic        [   PLANS-1:0][STAGE_W-1:0] plans,
-    // Combined beats, one bit of every LLR
-    input  logic                                    st_valid,
-    output logic                                    st_ready,
-    input  stage_meta_t                             st_meta,
-    input  logic        [LLR_BEAT-1:0]              st_bits,
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    // Plan table entry as the planner fills it
+    input  logic                                 plan_fill_valid,
+    input  logic        [            PLAN_W-1:0] plan_fill_index,
+    input  stage_plan_t                          plan_fill,
+    // Combined beats into the pass's staging queue, one bit of every LLR
+    input  logic                                 st_push,
+    input  stage_meta_t                          st_meta,
+    input  logic        [          LLR_BEAT-1:0] st_bits,
+    output logic        [$clog2(ST_DEPTH+1)-1:0] st_count,
     // Bank claim
-    output logic                                    load_claim_valid,
-    input  logic                                    load_claim_ready,
-    output zc_t                                     load_claim_zc,
+    output logic                                 load_claim_valid,
+    input  logic                                 load_claim_ready,
+    output zc_t                                  load_claim_zc,
     // Columns, one bit of every LLR
-    output logic                                    load_col_valid,
-    input  logic                                    load_col_ready,
-    output col_t                                    load_col,
-    output logic        [  ZC_MAX-1:0]              load_col_bits,
+    output logic                                 load_col_valid,
+    input  logic                                 load_col_ready,
+    output col_t                                 load_col,
+    output logic        [            ZC_MAX-1:0] load_col_bits,
     // Load complete
-    output logic                                    load_done_valid,
-    input  logic                                    load_done_ready,
-    output decode_cb_t                              load_done_cb,
+    output logic                                 load_done_valid,
+    input  logic                                 load_done_ready,
+    output decode_cb_t                           load_done_cb,
     // Plan no longer needed
-    output logic                                    free_valid,
-    output logic        [  PLAN_W-1:0]              free_index
+    output logic                                 free_valid,
+    output logic        [            PLAN_W-1:0] free_index
 );
 
   sx_load_if load ();
 
-  stage_plan_t plan_entry[PLANS];
-  stage_beat_t st_beat;
+  stage_plan_t               plan_entry         [PLANS];
+  stage_beat_t               st_beat;
+  logic                      st_valid;
+  logic                      st_ready;
+  logic        [QUEUE_W-1:0] st_head;
+  logic                      unused_st_in_ready;
 
-  // Unpack the plan table
-  always_comb begin
-    for (int plan = 0; plan < PLANS; plan++) begin
-      plan_entry[plan] = stage_plan_t'(plans[plan]);
+  // Hold the plan table in flops, as the planner does, so that paths from
+  // the plans start at a register as in the unit
+  always_ff @(posedge clk) begin
+    if (plan_fill_valid) begin
+      plan_entry[plan_fill_index] <= plan_fill;
     end
   end
+
+  // Queue the beats as the combine pass does, so that the column step of
+  // the staging runs from the queue's flops to its read pointer as in the
+  // unit, instead of from port to port.
+  sx_fifo #(
+      .WIDTH(QUEUE_W),
+      .DEPTH(ST_DEPTH)
+  ) u_st_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (st_push),
+      .in_ready (unused_st_in_ready),
+      .in_data  ({st_meta, st_bits}),
+      .out_valid(st_valid),
+      .out_ready(st_ready),
+      .out_data (st_head),
+      .count    (st_count)
+  );
 
   // Carry one bit plane of the LLRs. The other planes are tied to zero, so
   // synthesis removes their rotates and staging registers, which repeat the
   // kept plane bit for bit.
   always_comb begin
-    st_beat.meta = st_meta;
+    st_beat.meta = stage_meta_t'(st_head[LLR_BEAT+:META_W]);
     st_beat.data = '0;
     for (int lane = 0; lane < LLR_BEAT; lane++) begin
-      st_beat.data[lane][PLANE] = st_bits[lane];
+      st_beat.data[lane][PLANE] = st_head[lane];
     end
     for (int lane = 0; lane < ZC_MAX; lane++) begin
       load_col_bits[lane] = load.col_data[lane][PLANE];
