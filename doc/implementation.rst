@@ -402,10 +402,45 @@ neither is laid out.
        instead of 32, and its 16 ``fakeregfile_128x64`` macros
      - 24 job-queue entries, and the write channels, on which the reader
        drives constants
+   * - ``sx_harq_stage_part``
+     - the column staging of ``sx_harq_combiner`` (8 bit planes)
+     - the whole ``sx_harq_stage`` with one bit of every LLR, so one of the
+       eight bit planes of its rotates and staging registers. It also holds
+       the staging queue of the combine pass (an ``sx_fifo`` of depth 6 with
+       the same bit plane) and a register copy of the planner's plan table
+       of two entries, filled one entry at a time from ports, so that the
+       paths into the staging start at flops as they do in the unit.
+     - the other seven bit planes, which are tied to zero at the beat input
+       so that synthesis removes them, and the rest of the combine pass and
+       of the planner, whose signals are ports
+   * - ``sx_sb_dma_part``
+     - the soft-buffer DMA of ``sx_harq_combiner``
+     - the whole ``sx_sb_dma`` (drain tracker, walker, ring of slot buffers,
+       read and write channels and error events), with its slot buffer on
+       24 ``fakeregfile_128x64`` macros and its interfaces brought out flat
+     - the planner, the combine pass and the context table, whose signals
+       are ports
+   * - ``sx_harq_ctx_part``
+     - the context table of ``sx_harq_combiner`` (2 halves of the slots)
+     - ``sx_harq_ctx`` with the top bit of every slot number tied to zero,
+       so the start check, the snapshot queue, and the flags, epoch
+       compares and lookups of slots 0 to 127, with the lower rows of the
+       parameter and coverage RAMs on 6 ``fakeregfile_128x64`` macros
+     - the flags of slots 128 to 255, which synthesis removes because
+       nothing reads them, and the upper rows of both RAMs (6 macros)
+   * - ``sx_harq_pass_part``
+     - the combine pass of ``sx_harq_combiner`` (4 lane groups)
+     - the whole ``sx_harq_pass`` control (beat issue, credits, lane masks,
+       write request) with the first 16 of the 64 LLR lanes of its adders,
+       pipeline and output queues
+     - the other 48 lanes, which are tied to zero at the stored and new
+       beat inputs and left open at the outputs so that synthesis removes
+       them
 
 A bit-plane part is possible where a unit only moves, stores and selects
 LLRs, because every bit of an LLR then takes the same path. A unit that adds
-LLRs with saturation has no such part.
+LLRs with saturation has no such part, but where its lanes do not mix, as in
+the combine pass, a group of lanes is a part.
 
 The figures below, from ``make synth UNIT=<unit>`` (and ``make synth
 UNIT=sx_ldpc_lookaside SYN_BLACKBOX=sx_ldpc_core`` for the lookaside glue),
@@ -443,17 +478,17 @@ show where the cells of the units behind these parts lie.
      - ``sx_harq_pass``
      - 44,737
      - 0
-     - none
+     - ``sx_harq_pass_part``
    * -
      - ``sx_harq_ctx``
      - 31,741
      - 12
-     - none
+     - ``sx_harq_ctx_part``
    * -
      - ``sx_sb_dma``
      - 20,023
      - 24
-     - none
+     - ``sx_sb_dma_part``
    * -
      - ``sx_harq_plan``
      - 13,074
@@ -1304,6 +1339,17 @@ cells' own area. Run time and peak memory are those of the whole flow
      - 51 min
      - 5.8 GB
      - passed
+   * - ``sx_harq_stage_part``
+     - 21,522
+     - 0
+     - 2,729
+     - 7,390
+     - 292.4 / 459.1
+     - 45.1 / 50.9
+     - 0
+     - 61 min
+     - 6.7 GB
+     - passed
 
 The lookaside front part was killed by the kernel's out-of-memory handler in
 the first optimization iteration of detailed routing, while the machine as a
@@ -1400,6 +1446,23 @@ violations, in 47 minutes at a peak of 5.7 GB, and meets timing at both
 corners with every net routed. Its worst setup path runs from a ``taken``
 register to the output ``taken_all``. The job calculator part
 (``sx_front_calc_part``, 6,872 cells in synthesis) has not been laid out.
+
+The column staging part passed on its second attempt (``make pnr
+PNR_UNIT=sx_harq_stage_part PNR_CORES=2``, two layouts at a time on the
+shared machine). The router needed four iterations (4,443, 425, 192 and 0
+violations). Its worst setup path at both corners runs from ``rst_n`` to the
+output ``load_claim_valid``, and its worst hold paths run from the input
+``plan_fill[239]`` into the plan register at WC and from the code-block
+state register of the staging back to itself at BC. The first attempt took its beats and
+plans straight from ports, so the column step of the staging, from
+``st_meta`` through the plan select to ``st_ready``, was a path from port to
+port with the 600 ps that the SDC leaves for it. With 15,613 cells after the
+flow's synthesis (core 5,213 µm²) it reached a worst setup slack of
+-212.7 ps at WC on that path after global routing (hold 23.6 ps), and was
+stopped in the first iteration of detailed routing after 33 minutes at a
+peak of 4.7 GB, because it could not meet setup. In the unit this path runs
+from the pass's staging queue to its read pointer, and the plans come from
+the planner's registers, so the part now holds both (see Layout parts).
 
 Intake and rate recovery
 ------------------------
