@@ -56,3 +56,15 @@ export CORE_UTILIZATION       = 25
 export GPL_ROUTABILITY_DRIVEN = 0
 export GPL_TIMING_DRIVEN      = 0
 endif
+
+# Soft-buffer DMA part
+# The macro placer spaces the 24 macros of the slot buffer with wider halos,
+# so that the channels between them keep rows for the cells at their pins.
+# With the shared 2 um halo it packed a row of macros along the die edge with
+# no row beside their clock pins, and detailed placement in clock tree
+# synthesis found no site for 4 leaf clock buffers (DPL-0036). The die is
+# made larger to hold the wider halos.
+ifeq ($(SX_PNR_NICKNAME),sx_sb_dma_part)
+export CORE_UTILIZATION = 25
+export MACRO_PLACE_HALO = 6 6
+endif
