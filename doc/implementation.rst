@@ -1350,6 +1350,17 @@ cells' own area. Run time and peak memory are those of the whole flow
      - 61 min
      - 6.7 GB
      - passed
+   * - ``sx_sb_dma_part``
+     - 19,774 after synthesis
+     - 24
+     - not reached
+     - 26,710 and 37,404
+     - not reached
+     - -326.3 before hold repair, at WC or BC, second attempt
+     - not reached
+     - 6 min and 6 min
+     - 0.78 GB and 0.87 GB
+     - stopped twice in clock tree synthesis
 
 The lookaside front part was killed by the kernel's out-of-memory handler in
 the first optimization iteration of detailed routing, while the machine as a
@@ -1463,6 +1474,25 @@ stopped in the first iteration of detailed routing after 33 minutes at a
 peak of 4.7 GB, because it could not meet setup. In the unit this path runs
 from the pass's staging queue to its read pointer, and the plans come from
 the planner's registers, so the part now holds both (see Layout parts).
+
+The soft-buffer DMA part stopped in clock tree synthesis in both attempts.
+In the first, with the shared settings (core 26,710 µm²), the macro placer
+set 12 of the 24 macros in a row along the lower die edge, 4 µm apart,
+with their pins, which lie on one short side, facing the edge. Global
+placement ended at an overflow of 0.193 without reaching its routability
+target, and detailed placement after clock tree synthesis found no site for
+the 4 leaf buffers of the macro clock pins in that row (DPL-0036). The
+second attempt, with ``MACRO_PLACE_HALO = 6 6`` and ``CORE_UTILIZATION =
+25`` in the part's block of ``syn/config.mk`` (core 37,404 µm²), placed every
+clock buffer and found no setup violation. The hold repair then found 2,105
+endpoints in violation, the worst at -326.3 ps, nearly all of them bits of
+the read-data register ``r_data`` loaded from the input ``sb_rdata``, and
+stopped at the resizer's buffer limit (RSZ-0060) after 6,408 hold buffers
+with -154.9 ps left. The clock tree balanced the registers against the
+macro clock net, whose sinks lie 277 µm from their buffers on average, which
+is the likely cause of the late register clock. The clock latency itself was
+not reported. Each attempt took 6 minutes. With two attempts made, the part is listed in
+``dv/known_issues.txt``.
 
 Intake and rate recovery
 ------------------------
