@@ -1361,6 +1361,28 @@ cells' own area. Run time and peak memory are those of the whole flow
      - 6 min and 6 min
      - 0.78 GB and 0.87 GB
      - stopped twice in clock tree synthesis
+   * - ``sx_harq_ctx_part``
+     - 16,996 after synthesis
+     - 6
+     - not reached
+     - 10,884
+     - 4.1 / not reported, after global routing
+     - not reported / 15.9, after global routing
+     - not reached
+     - not finished
+     - not finished
+     - not finished for lack of time, in detailed routing
+   * - ``sx_harq_pass_part``
+     - 13,664 after synthesis
+     - 0
+     - not reached
+     - 5,283
+     - 24.2 / not reported, after global routing
+     - 10.0 / not reported, after global routing
+     - not reached
+     - not finished
+     - not finished
+     - not finished for lack of time, in detailed routing
 
 The lookaside front part was killed by the kernel's out-of-memory handler in
 the first optimization iteration of detailed routing, while the machine as a
@@ -1493,6 +1515,19 @@ macro clock net, whose sinks lie 277 µm from their buffers on average, which
 is the likely cause of the late register clock. The clock latency itself was
 not reported. Each attempt took 6 minutes. With two attempts made, the part is listed in
 ``dv/known_issues.txt``.
+
+The context table part and the combine pass part (first attempts, ``make
+pnr PNR_CORES=2``, both at once) had not finished detailed routing in the
+time available, so neither has a ``make pnr-check`` result. After global routing
+the context table part had a worst setup slack of 4.1 ps at WC, on the path
+from the input ``flag_slot[0]`` through the 128-way flag select to the output
+``flag_wr_err``, a path through the part with 600 ps of the port budget, and
+a worst hold slack of 15.9 ps at BC into a parameter RAM macro. Its router
+started from 4,836 violations. The combine pass part had 24.2 ps of setup
+slack at WC, from the input ``head_item[33]`` to the output ``ibuf_rd_en``,
+also a path through the part, and 10.0 ps of hold slack at WC from the input
+``slot_rd_data[21]`` into the stored-beat register. Its router started from
+2,731 violations.
 
 Intake and rate recovery
 ------------------------
@@ -1935,11 +1970,14 @@ These checks of the layout were not run or have no result:
   intake part and the lookaside front part have not finished (see Layout
   above). For the array, the store and the intake, routing completion,
   router DRC and slack on a layout have not been measured.
-- The accumulation of ``sx_rate_recovery``, the combine pass, context
-  table, soft-buffer DMA and column staging of ``sx_harq_combiner``, and
-  ``sx_intake_dma`` and ``sx_out_dma`` of the lookaside glue have not been
-  laid out (see Layout parts). The part of the column staging and the part
-  of ``sx_intake_dma`` are written but have not run.
+- The accumulation of ``sx_rate_recovery``, and ``sx_intake_dma`` and
+  ``sx_out_dma`` of the lookaside glue have not been laid out (see Layout
+  parts). The part of ``sx_intake_dma`` is written but has not run.
+- Of ``sx_harq_combiner``, the planner part and the column staging part pass
+  ``make pnr``. The soft-buffer DMA part stopped twice in clock tree
+  synthesis, and the context table part and the combine pass part have not
+  finished (see Layout above), so routing, router DRC and slack of these
+  three modules on a layout have not been measured.
 - A layout part times the signals it shares with the rest of its unit at
   ports, with the SDC's port budget. The paths between the copies of a part,
   and to the logic that the part leaves out, have not been timed on a
