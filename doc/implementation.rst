@@ -1486,10 +1486,12 @@ shared machine). The router needed four iterations (4,443, 425, 192 and 0
 violations). Its worst setup path at both corners runs from ``rst_n`` to the
 output ``load_claim_valid``, and its worst hold paths run from the input
 ``plan_fill[239]`` into the plan register at WC and from the code-block
-state register of the staging back to itself at BC. The first attempt took its beats and
-plans straight from ports, so the column step of the staging, from
-``st_meta`` through the plan select to ``st_ready``, was a path from port to
-port with the 600 ps that the SDC leaves for it. With 15,613 cells after the
+state register of the staging back to itself at BC.
+
+The first attempt took its beats and plans straight from ports, so the
+column step of the staging, from ``st_meta`` through the plan select to
+``st_ready``, was a path from port to port with the 600 ps that the SDC
+leaves for it. With 15,613 cells after the
 flow's synthesis (core 5,213 µm²) it reached a worst setup slack of
 -212.7 ps at WC on that path after global routing (hold 23.6 ps), and was
 stopped in the first iteration of detailed routing after 33 minutes at a
@@ -1499,11 +1501,12 @@ the planner's registers, so the part now holds both (see Layout parts).
 
 The soft-buffer DMA part stopped in clock tree synthesis in both attempts.
 In the first, with the shared settings (core 26,710 µm²), the macro placer
-set 12 of the 24 macros in a row along the lower die edge, 4 µm apart,
-with their pins, which lie on one short side, facing the edge. Global
+set 13 of the 24 macros in a row along the lower die edge, 4 µm apart,
+with their pins on a long side facing the 4 µm gaps and their clock pins
+next to the die edge. Global
 placement ended at an overflow of 0.193 without reaching its routability
 target, and detailed placement after clock tree synthesis found no site for
-the 4 leaf buffers of the macro clock pins in that row (DPL-0036). The
+4 leaf buffers of the macro clock pins in that row (DPL-0036). The
 second attempt, with ``MACRO_PLACE_HALO = 6 6`` and ``CORE_UTILIZATION =
 25`` in the part's block of ``syn/config.mk`` (core 37,404 µm²), placed every
 clock buffer and found no setup violation. The hold repair then found 2,105
