@@ -1503,10 +1503,9 @@ The soft-buffer DMA part stopped in clock tree synthesis in both attempts.
 In the first, with the shared settings (core 26,710 µm²), the macro placer
 set 13 of the 24 macros in a row along the lower die edge, 4 µm apart,
 with their pins on a long side facing the 4 µm gaps and their clock pins
-next to the die edge. Global
-placement ended at an overflow of 0.193 without reaching its routability
-target, and detailed placement after clock tree synthesis found no site for
-4 leaf buffers of the macro clock pins in that row (DPL-0036). The
+next to the die edge. Global placement ended at an overflow of 0.193
+without reaching its routability target, and detailed placement after clock
+tree synthesis found no site for 4 leaf buffers of the macro clock pins in that row (DPL-0036). The
 second attempt, with ``MACRO_PLACE_HALO = 6 6`` and ``CORE_UTILIZATION =
 25`` in the part's block of ``syn/config.mk`` (core 37,404 µm²), placed every
 clock buffer and found no setup violation. The hold repair then found 2,105
