@@ -431,6 +431,40 @@ cells (3,134 µm²) with 1,599.8 ps. Neither has been laid out.
      - 28 job-queue entries, 4 completion slots of 256 bits with their read
        select, 4 burst-queue entries, and the read channels, on which the
        writer drives constants
+   * - ``sx_harq_stage_part``
+     - the column staging of ``sx_harq_combiner`` (8 bit planes)
+     - the whole ``sx_harq_stage`` with one bit of every LLR, so one of the
+       eight bit planes of its rotates and staging registers. It also holds
+       the staging queue of the combine pass (an ``sx_fifo`` of depth 6 with
+       the same bit plane) and a register copy of the planner's plan table
+       of two entries, filled one entry at a time from ports, so that the
+       paths into the staging start at flops as they do in the unit.
+     - the other seven bit planes, which are tied to zero at the beat input
+       so that synthesis removes them, and the rest of the combine pass and
+       of the planner, whose signals are ports
+   * - ``sx_sb_dma_part``
+     - the soft-buffer DMA of ``sx_harq_combiner``
+     - the whole ``sx_sb_dma`` (drain tracker, walker, ring of slot buffers,
+       read and write channels and error events), with its slot buffer on
+       24 ``fakeregfile_128x64`` macros and its interfaces brought out flat
+     - the planner, the combine pass and the context table, whose signals
+       are ports
+   * - ``sx_harq_ctx_part``
+     - the context table of ``sx_harq_combiner`` (2 halves of the slots)
+     - ``sx_harq_ctx`` with the top bit of every slot number tied to zero,
+       so the start check, the snapshot queue, and the flags, epoch
+       compares and lookups of slots 0 to 127, with the lower rows of the
+       parameter and coverage RAMs on 6 ``fakeregfile_128x64`` macros
+     - the flags of slots 128 to 255, which synthesis removes because
+       nothing reads them, and the upper rows of both RAMs (6 macros)
+   * - ``sx_harq_pass_part``
+     - the combine pass of ``sx_harq_combiner`` (4 lane groups)
+     - the whole ``sx_harq_pass`` control (beat issue, credits, lane masks,
+       write request) with the first 16 of the 64 LLR lanes of its adders,
+       pipeline and output queues
+     - the other 48 lanes, which are tied to zero at the stored and new
+       beat inputs and left open at the outputs so that synthesis removes
+       them
 
 The parts of the lookaside glue are not in the inline file list, so their
 layouts take the sources of the lookaside top::
@@ -451,7 +485,8 @@ passing run of the reader part read the same file from the repository.
 
 A bit-plane part is possible where a unit only moves, stores and selects
 LLRs, because every bit of an LLR then takes the same path. A unit that adds
-LLRs with saturation has no such part.
+LLRs with saturation has no such part, but where its lanes do not mix, as in
+the combine pass, a group of lanes is a part.
 
 The figures below, from ``make synth UNIT=<unit>`` (and ``make synth
 UNIT=sx_ldpc_lookaside SYN_BLACKBOX=sx_ldpc_core`` for the lookaside glue),
@@ -489,17 +524,17 @@ show where the cells of the units behind these parts lie.
      - ``sx_harq_pass``
      - 44,737
      - 0
-     - none
+     - ``sx_harq_pass_part``
    * -
      - ``sx_harq_ctx``
      - 31,741
      - 12
-     - none
+     - ``sx_harq_ctx_part``
    * -
      - ``sx_sb_dma``
      - 20,023
      - 24
-     - none
+     - ``sx_sb_dma_part``
    * -
      - ``sx_harq_plan``
      - 13,074
@@ -1615,6 +1650,50 @@ cells' own area. Run time and peak memory are those of the whole flow
      - 53 min
      - 7.0 GB
      - passed
+   * - ``sx_harq_stage_part``
+     - 21,522
+     - 0
+     - 2,729
+     - 7,390
+     - 292.4 / 459.1
+     - 45.1 / 50.9
+     - 0
+     - 61 min
+     - 6.7 GB
+     - passed
+   * - ``sx_sb_dma_part``
+     - 19,774 after synthesis
+     - 24
+     - not reached
+     - 26,710 and 37,404
+     - not reached
+     - -326.3 before hold repair, at WC or BC, second attempt
+     - not reached
+     - 6 min and 6 min
+     - 0.78 GB and 0.87 GB
+     - stopped twice in clock tree synthesis
+   * - ``sx_harq_ctx_part``
+     - 17,703
+     - 6
+     - 2,235
+     - 10,884
+     - 33.5 / 317.9
+     - 35.2 / 13.8
+     - 0
+     - 50 min
+     - 6.8 GB
+     - passed
+   * - ``sx_harq_pass_part``
+     - 14,624
+     - 0
+     - 1,993
+     - 5,283
+     - 42.6 / 336.7
+     - 23.2 / 31.0
+     - 0
+     - 30 min
+     - 5.4 GB
+     - passed
 
 The lookaside front part passes at 30 % utilization with a setup margin of
 50 ps in timing repair, on three cores beside another layout. Its first
@@ -1768,6 +1847,54 @@ work register of the segmentation stage, and its worst hold path at WC from
 the input ``in_job[253]`` into the same register. At BC the worst hold path
 stays inside the split stage, from the overflow flag of its LBRM divider
 (``u_lbrm_divider``) to its work register.
+
+The column staging part passed on its second attempt (``make pnr
+PNR_UNIT=sx_harq_stage_part PNR_CORES=2``, two layouts at a time on the
+shared machine). The router needed four iterations (4,443, 425, 192 and 0
+violations). Its worst setup path at both corners runs from ``rst_n`` to the
+output ``load_claim_valid``, and its worst hold paths run from the input
+``plan_fill[239]`` into the plan register at WC and from the code-block
+state register of the staging back to itself at BC.
+
+The first attempt took its beats and plans straight from ports, so the
+column step of the staging, from ``st_meta`` through the plan select to
+``st_ready``, was a path from port to port with the 600 ps that the SDC
+leaves for it. With 15,613 cells after the
+flow's synthesis (core 5,213 µm²) it reached a worst setup slack of
+-212.7 ps at WC on that path after global routing (hold 23.6 ps), and was
+stopped in the first iteration of detailed routing after 33 minutes at a
+peak of 4.7 GB, because it could not meet setup. In the unit this path runs
+from the pass's staging queue to its read pointer, and the plans come from
+the planner's registers, so the part now holds both (see Layout parts).
+
+The soft-buffer DMA part stopped in clock tree synthesis in both attempts.
+In the first, with the shared settings (core 26,710 µm²), the macro placer
+set 13 of the 24 macros in a row along the lower die edge, 4 µm apart,
+with their pins on a long side facing the 4 µm gaps and their clock pins
+next to the die edge. Global placement ended at an overflow of 0.193
+without reaching its routability target, and detailed placement after clock
+tree synthesis found no site for 4 leaf buffers of the macro clock pins in that row (DPL-0036). The
+second attempt, with ``MACRO_PLACE_HALO = 6 6`` and ``CORE_UTILIZATION =
+25`` in the part's block of ``syn/config.mk`` (core 37,404 µm²), placed every
+clock buffer and found no setup violation. The hold repair then found 2,105
+endpoints in violation, the worst at -326.3 ps, nearly all of them bits of
+the read-data register ``r_data`` loaded from the input ``sb_rdata``, and
+stopped at the resizer's buffer limit (RSZ-0060) after 6,408 hold buffers
+with -154.9 ps left. The clock tree balanced the registers against the
+macro clock net, whose sinks lie 277 µm from their buffers on average, which
+is the likely cause of the late register clock. The clock latency itself was
+not reported. Each attempt took 6 minutes. With two attempts made, the part is listed in
+``dv/known_issues.txt``.
+
+The context table part and the combine pass part ran side by side on two
+cores each and pass. The context table part has its worst setup path at WC
+(33.5 ps) from the input ``flag_slot[0]`` through the 128-way flag select to
+the output ``flag_wr_err``, a path through the part with 600 ps of the port
+budget, and its worst hold path at BC (13.8 ps) into a parameter RAM macro.
+The combine pass part has its worst setup path at WC (42.6 ps) from the
+input ``head_item[33]`` to the output ``ibuf_rd_en``, also a path through
+the part. In the unit both paths start and end at registers of the
+neighbouring modules.
 
 Intake and rate recovery
 ------------------------
@@ -2203,20 +2330,21 @@ Not run
 
 These checks of the layout were not run or have no result:
 
-- Twelve layouts pass ``make pnr``: ``sx_online_test``, the node-processor
-  lane, the shift group part, the layer walk part, the output sender part,
-  the job delivery part, the job calculator part, the job setup of
-  ``sx_rate_recovery``, the HARQ planner part, the intake part, the
-  lookaside front part and the LLR reader part. The node-processor group
-  part and the store bank part have not finished (see Layout above). For the
-  array and the store, routing completion, router DRC and slack on a layout
+- Seventeen layouts pass ``make pnr``: ``sx_online_test``, the
+  node-processor lane, the shift group part, the layer walk part, the
+  output sender part, the job delivery part, the job calculator part, the
+  job setup and the four-lane accumulation part of ``sx_rate_recovery``, the
+  HARQ planner, column staging, context table and combine pass parts, the
+  intake part, the lookaside front part and the LLR reader part. The
+  node-processor group part, the store bank part and the soft-buffer DMA
+  part have not finished (see Layout above), so routing completion, router
+  DRC and slack of the array, the store and the soft-buffer DMA on a layout
   have not been measured.
-- The accumulation of ``sx_rate_recovery``, the combine pass, context
-  table, soft-buffer DMA and column staging of ``sx_harq_combiner``, and
-  ``sx_out_dma`` of the lookaside glue have not been laid out (see Layout
-  parts). The part of the column staging and the part of ``sx_out_dma`` are
-  written but have not run. ``sx_intake_dma`` is laid out only through its
-  part with a job queue of 8.
+- The rate recovery's accumulation is laid out only at four lanes a word,
+  and its row walk not at all. The layer-order ROM, the gather of the output
+  unit and ``sx_out_dma`` (whose part is written) have not been laid out.
+  ``sx_intake_dma`` is laid out only through its part with a job queue of
+  8.
 - A layout part times the signals it shares with the rest of its unit at
   ports, with the SDC's port budget. The paths between the copies of a part,
   and to the logic that the part leaves out, have not been timed on a
