@@ -1893,8 +1893,7 @@ the output ``flag_wr_err``, a path through the part with 600 ps of the port
 budget, and its worst hold path at BC (13.8 ps) into a parameter RAM macro.
 The combine pass part has its worst setup path at WC (42.6 ps) from the
 input ``head_item[33]`` to the output ``ibuf_rd_en``, also a path through
-the part. In the unit both paths start and end at registers of the
-neighbouring modules.
+the part.
 
 Intake and rate recovery
 ------------------------
