@@ -325,41 +325,48 @@ RAM read enable is not yet registered that way.
 
 Layout (`make pnr`, outside CI, stock OpenROAD flow on ASAP7, WC and BC
 corners, 3,000 ps). A unit of more than about 40,000 cells is laid out
-through its repeated part, described in `doc/implementation.rst`.
+through its repeated part, a part that holds some of its own sub-modules, or
+a reduced instance through a parameter of the shipped RTL, each described in
+`doc/implementation.rst`. The lookaside parts run with
+`RTL_F=rtl/sx_ldpc_lookaside.f`.
 
 | Unit or part | Stands for | Cells | Macros | Setup WC / BC (ps) | Hold WC / BC (ps) | Router DRC | Run time, peak memory | Result |
 |---|---|---|---|---|---|---|---|---|
-| `sx_online_test` | the whole unit | 13,157 | 0 | 1,138.6 / 1,481.1 | 33.4 / 48.9 | 0 | 48 min, 6.2 GB | passes |
-| `sx_np_lane` | 1 of the 400 lanes of `sx_np_array` | 1,542 | 0 | 247.1 / 444.9 | 62.0 / 37.1 | 0 | 5 min, 1.8 GB | passes |
-| `sx_shift_group_part` | 1 of the 25 groups of `sx_shift_network` | 9,525 | 0 | 1,066.6 / 1,452.0 | 50.5 / 75.6 | 0 | 34 min, 7.4 GB | passes |
+| `sx_online_test` | the whole unit | 13,157 | 0 | 1,138.6 / 1,481.1 | 33.4 / 48.9 | 0 | 48 min, 6.2 GB | passes (RTL before the 288-beat group test) |
+| `sx_np_lane` | 1 of the 400 lanes of `sx_np_array` | 1,702 | 0 | 254.1 / 444.9 | 54.3 / 34.9 | 0 | 12 min, 1.6 GB | passes |
 | `sx_np_group_part` | 1 of the 25 groups of `sx_np_array` with its share of the check store | 23,159 | 4 | 213.4 at WC after global routing | 1.3 at BC after global routing | not reached | 36 min, 10.9 GB | stopped twice by the machine's memory limit in detailed routing |
+| `sx_shift_group_part` | 1 of the 25 groups of `sx_shift_network` | 9,525 | 0 | 1,066.6 / 1,452.0 | 50.5 / 75.6 | 0 | 34 min, 7.4 GB | passes (RTL before the per-group select registers) |
 | `sx_store_bank_part` | 1 of the 2 banks of `sx_llr_store` | 18,997 | 126 | not reached | not reached | not reached | 50 min and 81 min | stopped twice in detailed placement |
 | `sx_seq_walk_part` | the layer walk and base-graph ROM of `sx_layer_seq` | 8,358 | 0 | 75.9 / 362.2 | 73.0 / 48.4 | 0 | 109 min, 5.5 GB | passes |
 | `sx_out_sender_part` | the sender and payload buffer of `sx_crc_output` | 9,564 | 4 | 114.2 / 378.1 | 20.0 / 7.0 | 0 | 45 min, 4.6 GB | passes |
 | `sx_front_deliver_part` | the job delivery and job table of `sx_job_front` | 12,777 | 6 | 1,342.3 / 1,562.5 | 46.5 / 51.6 | 0 | 47 min, 5.7 GB | passes |
+| `sx_front_calc_part` | the first three stages of the job calculator of `sx_job_front` | 6,889 | 0 | 1,354.9 / 1,590.3 | 59.7 / 44.9 | 0 | 17 min, 3.0 GB | passes |
+| `sx_llr_intake_part` | `sx_llr_intake` with one of its eight LLR bit planes | 20,626 | 0 | 367.5 / 483.3 | 56.6 / 46.5 | 0 | 61 min, 8.2 GB | passes (second attempt, 25 % utilization) |
 | `sx_raterec_setup` | the job setup of `sx_rate_recovery` | 5,023 | 0 | 1,426.9 / 1,630.5 | 55.1 / 26.6 | 0 | 28 min, 4.9 GB | passes |
+| `sx_raterec_accum_part` | the accumulation of `sx_rate_recovery` at 4 lanes a word (`WORD_LANES`, 64 in the product) | 17,927 | 8 | 477.3 / 1,194.6 | 46.7 / 19.9 | 0 | 53 min, 7.0 GB | passes |
 | `sx_harq_plan_part` | the planner of `sx_harq_combiner` | 14,599 | 0 | 246.1 / 438.4 | 30.7 / 47.3 | 0 | 51 min, 5.8 GB | passes |
-| `sx_llr_intake_part` | `sx_llr_intake` with one of its eight LLR bit planes | 21,268 | 0 | 394.5 at WC after global routing | not reached | not reached | 2 h 32 min, 7.6 GB | killed by the machine's memory limit in detailed routing |
-| `sx_lookaside_front_part` | `sx_front_ring_regs`, `sx_front_ring` and `sx_host_arbiter` of the lookaside top | 14,485 | 0 | -2.14 at WC after global routing (APB port to port) | not reached | not reached | 70 min, 5.1 GB | killed by the machine's memory limit in detailed routing |
+| `sx_harq_stage_part` | the column staging of `sx_harq_combiner`, one bit plane, with the pass's staging queue | 21,522 | 0 | 292.4 / 459.1 | 45.1 / 50.9 | 0 | 61 min, 6.7 GB | passes |
+| `sx_harq_ctx_part` | the context table of `sx_harq_combiner`, the lower 128 of its 256 slots | 17,703 | 6 | 33.5 / 317.9 | 35.2 / 13.8 | 0 | 50 min, 6.8 GB | passes |
+| `sx_harq_pass_part` | the combine pass of `sx_harq_combiner`, 16 of its 64 LLR lanes | 14,624 | 0 | 42.6 / 336.7 | 23.2 / 31.0 | 0 | 30 min, 5.4 GB | passes |
+| `sx_sb_dma_part` | the whole soft-buffer DMA of `sx_harq_combiner` | 19,774 after synthesis | 24 | not reached | -326.3 before hold repair | not reached | 6 min and 6 min | stopped twice in clock tree synthesis (macro placement, then the hold-buffer limit) |
+| `sx_lookaside_front_part` | `sx_front_ring_regs`, `sx_front_ring` and `sx_host_arbiter` of the lookaside top | 13,708 | 0 | 16.2 / 323.1 | 38.3 / 48.3 | 0 | 35 min, 5.5 GB | passes (second attempt, 30 % utilization, 50 ps repair margin) |
+| `sx_intake_dma_part` | `sx_intake_dma` with a job queue of 8 | 20,345 | 16 | 442.0 / 529.2 | 48.5 / 8.4 | 0 | 61 min, 8.9 GB | passes (second attempt, hold-buffer limit raised to 50 %) |
+| `sx_out_dma_part` | `sx_out_dma` with 4 queued jobs, completion slots and bursts | 23,708 in synthesis | 9 | not run | not run | not run | not run | written, not run for lack of memory on the shared machine |
 
-The first three rows ran on the RTL before the longer group test and the
-rate recovery change, the others on 50d1201 with two or three layouts side
-by side on the shared machine. The layer walk part and the output sender
-part are the only parts of `sx_layer_seq` and `sx_crc_output` laid out: the
-layer-order ROM (25,496 cells) and the gather (22,811 cells) are each larger
-than a part and have no parameter that shrinks them. No layout exists of
-the accumulation of `sx_rate_recovery` (147,142 cells and its 64 macros, one
-module with no parameter), of the combine pass, column staging, context
-table and soft-buffer DMA of `sx_harq_combiner`, of the job calculator, of
-`sx_out_dma` or of `sx_intake_dma` (parts of the last two units and of the
-staging are written but did not run). Paths between parts are not timed by
-a layout. `doc/implementation.rst` describes every part and what it leaves
-out.
+Rows without a note ran on 50d1201 or later; the lane, intake,
+calculator, accumulation, combiner and lookaside rows on the RTL of this
+README (fa0d56a and the accumulation's parameter). The layer-order ROM (25,650
+cells) and the gather (22,861 cells) have flat registered ports and can be
+laid out whole (`make pnr PNR_UNIT=sx_layer_rom`), but did not get the
+memory on the shared machine. No layout exists of the row walk of the rate
+recovery or of `sx_out_dma` (its part is written). The soft-buffer DMA part
+did not try the raised hold-buffer limit that let the LLR reader part pass.
+Paths between parts are not timed by a layout.
 
 Gate-level simulation (`make gls`, outside CI, hierarchical netlists of the
 full core with behavioural models of the two RAM macros): a BG1 and a BG2
-case at Zc 36, two jobs each, decode on the netlist of the final RTL
-(aa88944, 1,780,632 cells) through the top-level testbench and match the
+case at Zc 36, two jobs each, decode on the netlist of aa88944
+(1,780,632 cells) through the top-level testbench and match the
 model (`make gls-decode`, 12,669 and 11,236 cycles, 6.0 and 4.8 minutes
 beside a CI run). Verilator builds the netlist as 13 blocks, each verilated
 and compiled on its own (`dv/gls/split_blocks.py`, 20 minutes for the blocks
@@ -370,8 +377,11 @@ aa88944 started from X in Icarus leaves reset with every control output
 known and reads back the ID register (`make gls-reset`, 14 of 14 checks,
 compile 2 min 21 s at 8.8 GB, each run about 2 minutes at 3.3 GB), and the
 macro models match the RAM wrappers' flop versions over 20,000 random cycles
-(`make gls-models`). The runs are zero-delay and check the netlist at its
-ports only.
+(`make gls-models`, again on fa0d56a). The RTL of aa88944 differs from that
+of this README in the shift network's load decode and in the accumulation's
+lane-count parameter, whose default is proved equivalent to the module
+before it (eqy, by hand). The runs are zero-delay and check the netlist at
+its ports only.
 
 Coverage and proofs (in CI):
 
@@ -503,16 +513,16 @@ summary:
   RTL passed. The line now widens the bit through a concatenation. The rest
   of the RTL was searched only for casts of a one-bit select, and the
   gate-level decode is the check that would find another such difference.
-- Layout (`make pnr`): eight runs pass. The node-processor group part was
-  stopped twice by the machine's memory limit in detailed routing, the
+- Layout (`make pnr`): seventeen runs pass. The node-processor group part
+  was stopped twice by the machine's memory limit in detailed routing, the
   store bank part twice in detailed placement (its macros spread over the
-  die; a manual macro placement in rows is the next step), and the intake
-  part and the lookaside front part once each by the memory limit in
-  detailed routing. The accumulation of the rate recovery, most of the HARQ
-  combiner, the layer-order ROM, the gather of the output unit, the job
-  calculator and the two lookaside DMA engines have no layout. At BC the
-  flow warns that three arcs of the fast library are missing from the slow
-  one.
+  die; a manual macro placement in rows is the next step), and the
+  soft-buffer DMA part twice in clock tree synthesis, the second time at
+  the hold-buffer limit that the LLR reader part passed with a raised
+  limit. The rate recovery's accumulation is laid out only at four lanes a
+  word; its row walk, the layer-order ROM, the gather of the output unit
+  and `sx_out_dma` have no layout. At BC the flow warns that three arcs of
+  the fast library are missing from the slow one.
 - Gate-level simulation (`make gls`): the decode and reset-from-X checks
   pass on the netlist of aa88944, and `make gls-models` passes on fa0d56a.
   `make gls-decode` and `make gls-reset` were not run on the netlist of
