@@ -253,7 +253,8 @@ catches such an array.
 Detailed placement may move a cell by up to 200 µm. Under the tool's default
 limit, 18 cells next to the macros of ``sx_rate_recovery`` (buffers added by
 the resizer and cells on the macro pins) found no legal site (DPL-0036).
-``sx_rate_recovery`` has not been laid out again with the new limit. In the
+The whole ``sx_rate_recovery`` has not been laid out again with the new
+limit; its accumulation part passes under it. In the
 store bank part, whose global placement left 8,532 cells on its macros,
 detailed placement under this limit had not finished after 21 minutes.
 
@@ -624,11 +625,10 @@ lane count reduces the module in proportion. The LLR width would leave the
 saturation at other bounds, and the buffer depth reaches only the valid
 flags.
 
-The combine pass of ``sx_harq_combiner`` adds with
-saturation too, and has no repeated sub-module. The context table
-and the soft-buffer DMA hold 31,741 and 20,023 cells, more than a part of
-5,000 to 16,000 cells, and have not been laid out (see
-``dv/known_issues.txt``). ``sx_out_dma`` has a part through its own queue
+The combine pass of ``sx_harq_combiner`` adds with saturation too, but its
+64 lanes do not mix, so its part keeps 16 of them. The context table part
+keeps the lower half of the slots, and the soft-buffer DMA is laid out
+whole (20,023 cells). ``sx_out_dma`` has a part through its own queue
 parameters. With a job queue of 8 alone it still synthesizes to 32,562 cells
 (``syn/synth.py unit``), and with 8 jobs and 4 completion slots to 26,517, so
 its part queues 4 jobs, 4 completion slots and 4 bursts (23,708 cells).
