@@ -274,9 +274,9 @@ Synthesis estimate at the slow corner before placement, 3,000 ps clock
 core is synthesized hierarchically: each unique module is mapped once (the
 400 lanes are one `sx_np_lane`) and OpenSTA times the stitched netlist, so
 paths that cross unit boundaries are timed too. Both tops were synthesized
-on fa0d56a, the RTL of this README apart from the lane-count parameter of
-the rate recovery's accumulation (see below) and checker and testbench
-files, and both meet the clock with no failing endpoint:
+on fa0d56a, the RTL of this README apart from the checkers and the
+lane-count parameter of the rate recovery's accumulation (its default
+proved equivalent), and both meet the clock with no failing endpoint:
 
 | Top | Cells | Flops | Macros | Area (µm²) | Worst slack (ps) | Register to register (ps) | Make target, run time |
 |---|---|---|---|---|---|---|---|
@@ -365,32 +365,31 @@ Paths between parts are not timed by a layout.
 
 Gate-level simulation (`make gls`, outside CI, hierarchical netlists of the
 full core with behavioural models of the two RAM macros): a BG1 and a BG2
-case at Zc 36, two jobs each, decode on the netlist of aa88944
-(1,780,632 cells) through the top-level testbench and match the
-model (`make gls-decode`, 12,669 and 11,236 cycles, 6.0 and 4.8 minutes
-beside a CI run). Verilator builds the netlist as 13 blocks, each verilated
-and compiled on its own (`dv/gls/split_blocks.py`, 20 minutes for the blocks
-two at a time, at most 3.1 GB a step, then 3.4 minutes for the top). On the
-netlist of 920d701 both cases failed; the cause was a front-end difference
-in the rate recovery, now fixed (see the known issues). The netlist of
-aa88944 started from X in Icarus leaves reset with every control output
-known and reads back the ID register (`make gls-reset`, 14 of 14 checks,
-compile 2 min 21 s at 8.8 GB, each run about 2 minutes at 3.3 GB), and the
-macro models match the RAM wrappers' flop versions over 20,000 random cycles
-(`make gls-models`, again on fa0d56a). The RTL of aa88944 differs from that
-of this README in the shift network's load decode and in the accumulation's
-lane-count parameter, whose default is proved equivalent to the module
-before it (eqy, by hand). The runs are zero-delay and check the netlist at
-its ports only.
+case at Zc 36, two jobs each, decode on the netlist of fa0d56a (1,782,707
+cells) through the top-level testbench and match the model
+(`make gls-decode`, 61 s and 51 s for the two runs beside a CI run).
+Verilator builds the netlist as 13 blocks, each verilated and compiled on
+its own (`dv/gls/split_blocks.py`, 15 minutes for the blocks two at a time,
+at most 1.9 GB a step, then 7.3 minutes for the top). The netlist of
+aa88944 decoded the same cases before, and started from X in Icarus it
+leaves reset with every control output known and reads back the ID
+register (`make gls-reset`, 14 of 14 checks, compile 2 min 21 s at 8.8 GB,
+each run about 2 minutes at 3.3 GB); `make gls-reset` was not run on
+fa0d56a. The macro models match the RAM wrappers' flop versions over
+20,000 random cycles (`make gls-models`, on fa0d56a). The RTL of fa0d56a
+differs from that of this README only in the accumulation's lane-count
+parameter, whose default is proved equivalent to the module before it
+(eqy, run by hand). The runs are zero-delay and check the netlist at its
+ports only.
 
 Coverage and proofs (in CI):
 
 | Quantity | Measured | Target | Make target |
 |---|---|---|---|
-| lines of the shipped RTL | 98.8 % (5,240 of 5,303) | 90 % | `make coverage` |
-| branches of the shipped RTL | 98.0 % (13,178 of 13,441) | 90 % | `make coverage` |
+| lines of the shipped RTL | 98.8 % (5,254 of 5,317) | 90 % | `make coverage` |
+| branches of the shipped RTL | 98.0 % (13,214 of 13,477) | 90 % | `make coverage` |
 | cover points of the test plan hit | 67 of 67 | every point | `make coverage` |
-| proofs | 14 of 14 pass: 5 unbounded (k-induction), 4 FIFO depths (PDR), 5 bounded (the shifter at 7 cycles, the output order at 11, the epoch commit at 16, the rate-recovery count at 29 and 36 for two listed jobs); the rate-recovery sums have none | every property of the test plan | `make formal`, 223 s on two cores |
+| proofs | 14 of 14 pass: 5 unbounded (k-induction), 4 FIFO depths (PDR), 5 bounded (the shifter at 7 cycles, the output order at 11, the epoch commit at 16, the rate-recovery count at 29 and 36 for two listed jobs); the rate-recovery sums have none | every property of the test plan | `make formal`, 223 s on two cores, 212 s in the CI run below |
 | mutants | 30 rows: 26 killed, 2 proved equivalent (rows 19 and 30), 2 waived (rows 28 and 31) | 30, at most two waivers | `make test` (`test-mutants`) |
 
 The top-level testbenches are built with line coverage and the cover
@@ -440,14 +439,16 @@ available, and builds the inline top-level testbench once for `test-top` and
 `make test-slow` (empty, so every target runs in CI). Every Verilator build
 compiles through ccache with its cache in `build/ccache`, so the mutant
 copies reuse the objects of the source tree: a cold `make test-np test-store`
-took 42.8 s and a warm one 21.9 s. `.ci/run` on a clean clone of 9b93473
-took 20.6 minutes on the eight cores of this machine (`make -j3 lint elab
-test` 1,040 s, `make coverage` 7 s, `make formal` 189 s), with one layout on
-three threads and the end of a gate-level build beside it, and passed. A
-clean clone of 50d1201 under `taskset -c 0,1` with `TEST_JOBS=2` took 48.3
-minutes (`make -j3 lint elab test` 2,716 s, `make coverage` 6 s,
-`make formal` 174 s) against the 120-minute limit of CI, and passed, with
-layouts and builds loading the other six cores (load average about 25).
+took 42.8 s and a warm one 21.9 s. `.ci/run` on a clean clone of bccbd19
+took 18.9 minutes on the eight cores of this machine (`make -j3 lint elab
+test` 914 s, `make coverage` 5 s, `make formal` 212 s), with a gate-level
+build and run beside it, and passed. A clean clone of 50d1201 under
+`taskset -c 0,1` with `TEST_JOBS=2` took 48.3 minutes (`make -j3 lint elab
+test` 2,716 s, `make coverage` 6 s, `make formal` 174 s) against the
+120-minute limit of CI, and passed, with layouts and builds loading the
+other six cores (load average about 25); the two-core run was not repeated
+on the final RTL, whose `make formal` has three more proofs (109 s of one
+core).
 
 Outside CI: `make test-top-long` (longer random runs and the largest
 transport blocks), `make test-lookaside-top-long`, `make schedule` (the
@@ -523,12 +524,10 @@ summary:
   word; its row walk, the layer-order ROM, the gather of the output unit
   and `sx_out_dma` have no layout. At BC the flow warns that three arcs of
   the fast library are missing from the slow one.
-- Gate-level simulation (`make gls`): the decode and reset-from-X checks
-  pass on the netlist of aa88944, and `make gls-models` passes on fa0d56a.
-  `make gls-decode` and `make gls-reset` were not run on the netlist of
-  fa0d56a (whose RTL differs from aa88944 in the shift network's load
-  decode only) for lack of memory beside the layouts. The gate-level runs
-  are zero-delay and check the netlist at its ports only.
+- Gate-level simulation (`make gls`): the decode passes on the netlist of
+  fa0d56a, and the reset-from-X check on that of aa88944 only (it was not
+  run on fa0d56a for lack of memory beside the layouts). The runs are
+  zero-delay and check the netlist at its ports only.
 - Formal (`make formal`): the rate-recovery invariant is proved only in
   part. The count of LLRs on every rank holds for two listed jobs (Zc 3
   and Zc 2) up to 29 and 36 cycles, four more listed jobs pass by hand, and
