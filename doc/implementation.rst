@@ -747,8 +747,9 @@ passes were dropped) used the file list of that time.
      -
      - ``make synth UNITS=sx_ldpc_inline SYN_MEMORY_GB=12 SYN_TIME_LIMIT_H=2``
 
-Both tops were last synthesized on fa0d56a, the RTL as it stands. It
-differs from aa88944, the RTL of the previous gate-level netlist, only in the
+Both tops were last synthesized on fa0d56a, the RTL as it stands apart from
+the lane-count parameter of the accumulation, whose default was proved
+equivalent. It differs from aa88944, the RTL of the previous gate-level netlist, only in the
 load decode of the shift network. On the shared machine each run was made in
 two steps. Yosys ran under ``SYN_MEMORY_GB=3.5`` and the OpenSTA step of
 that run was stopped at its start, and OpenSTA then ran alone with
@@ -2360,8 +2361,8 @@ These checks of the layout were not run or have no result:
   have not finished synthesis.
 - The gate-level runs of ``make gls`` (see the testbench document) are
   zero-delay and check the netlist of the inline top at its ports only.
-  They pass on the netlist of aa88944, and the netlist of fa0d56a has
-  not been simulated. No netlist of the lookaside top has been simulated,
+  The decode passes on the netlists of aa88944 and fa0d56a, and the
+  reset-from-X check on that of aa88944 only. No netlist of the lookaside top has been simulated,
   and no netlist has been simulated with delays. The platform's Verilog
   model of ``fakeregfile_128x64`` has the ports of a single-port RAM
   (``addr_in``, ``we_in``, ``rd_out``), not those of its LEF and Liberty

@@ -941,11 +941,14 @@ The netlist of the RTL as it stands (fa0d56a, ``make synth
 UNIT=sx_ldpc_inline``, 1,782,707 cells, 167,633 flops and 527 macros) differs
 from aa88944 only in the load decode of the shift network. On fa0d56a ``make
 gls-models`` passes (no difference in 20,000 cycles of ``sx_ram_1r1w`` and
-in 6,680 reads of ``sx_ram_1rw``, 12 seconds with the build). ``make
-gls-decode`` and ``make gls-reset`` have not been run on that netlist, for
-lack of memory and time on the shared machine, where layouts and other
-top-level runs held it while the netlist was ready. The gate-level results
-above therefore stand for aa88944, not for the final RTL.
+in 6,680 reads of ``sx_ram_1rw``, 12 seconds with the build), and ``make
+gls-decode`` passes both cases (blocks in 15 minutes two at a time, at most
+1.9 GB a step, the top in 7.3 minutes, the runs 61 s and 51 s beside a CI
+run). ``make gls-reset`` has not been run on that netlist, for lack of
+memory on the shared machine, so the reset-from-X result stands for
+aa88944. The RTL as it stands adds to fa0d56a the lane-count parameter of
+``sx_raterec_accum``, whose default was proved equivalent to the module
+before it with eqy (run by hand); no netlist of it has been simulated.
 
 Lookaside testbench
 -------------------
