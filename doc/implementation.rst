@@ -2361,8 +2361,8 @@ These checks of the layout were not run or have no result:
   have not finished synthesis.
 - The gate-level runs of ``make gls`` (see the testbench document) are
   zero-delay and check the netlist of the inline top at its ports only.
-  The decode passes on the netlists of aa88944 and fa0d56a, and the
-  reset-from-X check on that of aa88944 only. No netlist of the lookaside top has been simulated,
+  The decode and the reset-from-X check pass on the netlists of aa88944
+  and fa0d56a. No netlist of the lookaside top has been simulated,
   and no netlist has been simulated with delays. The platform's Verilog
   model of ``fakeregfile_128x64`` has the ports of a single-port RAM
   (``addr_in``, ``we_in``, ``rd_out``), not those of its LEF and Liberty

@@ -944,9 +944,8 @@ gls-models`` passes (no difference in 20,000 cycles of ``sx_ram_1r1w`` and
 in 6,680 reads of ``sx_ram_1rw``, 12 seconds with the build), and ``make
 gls-decode`` passes both cases (blocks in 15 minutes two at a time, at most
 1.9 GB a step, the top in 7.3 minutes, the runs 61 s and 51 s beside a CI
-run). ``make gls-reset`` has not been run on that netlist, for lack of
-memory on the shared machine, so the reset-from-X result stands for
-aa88944. The RTL as it stands adds to fa0d56a the lane-count parameter of
+run), and ``make gls-reset`` passes its 14 checks (compile 124 s at
+8.8 GB, each run about 2 minutes at 3.3 GB). The RTL as it stands adds to fa0d56a the lane-count parameter of
 ``sx_raterec_accum``, whose default was proved equivalent to the module
 before it with eqy (run by hand); no netlist of it has been simulated.
 

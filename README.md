@@ -370,13 +370,12 @@ cells) through the top-level testbench and match the model
 (`make gls-decode`, 61 s and 51 s for the two runs beside a CI run).
 Verilator builds the netlist as 13 blocks, each verilated and compiled on
 its own (`dv/gls/split_blocks.py`, 15 minutes for the blocks two at a time,
-at most 1.9 GB a step, then 7.3 minutes for the top). The netlist of
-aa88944 decoded the same cases before, and started from X in Icarus it
-leaves reset with every control output known and reads back the ID
-register (`make gls-reset`, 14 of 14 checks, compile 2 min 21 s at 8.8 GB,
-each run about 2 minutes at 3.3 GB); `make gls-reset` was not run on
-fa0d56a. The macro models match the RAM wrappers' flop versions over
-20,000 random cycles (`make gls-models`, on fa0d56a). The RTL of fa0d56a
+at most 1.9 GB a step, then 7.3 minutes for the top). Started from X in
+Icarus, the same netlist leaves reset with every control output known and
+reads back the ID register (`make gls-reset`, 14 of 14 checks, compile
+124 s at 8.8 GB, each run about 2 minutes at 3.3 GB), as the netlist of
+aa88944 did before. The macro models match the RAM wrappers' flop versions
+over 20,000 random cycles (`make gls-models`, on fa0d56a). The RTL of fa0d56a
 differs from that of this README only in the accumulation's lane-count
 parameter, whose default is proved equivalent to the module before it
 (eqy, run by hand). The runs are zero-delay and check the netlist at its
@@ -524,10 +523,10 @@ summary:
   word; its row walk, the layer-order ROM, the gather of the output unit
   and `sx_out_dma` have no layout. At BC the flow warns that three arcs of
   the fast library are missing from the slow one.
-- Gate-level simulation (`make gls`): the decode passes on the netlist of
-  fa0d56a, and the reset-from-X check on that of aa88944 only (it was not
-  run on fa0d56a for lack of memory beside the layouts). The runs are
-  zero-delay and check the netlist at its ports only.
+- Gate-level simulation (`make gls`): the decode and the reset-from-X
+  check pass on the netlist of fa0d56a; no netlist with the accumulation's
+  lane-count parameter has been simulated. The runs are zero-delay and
+  check the netlist at its ports only.
 - Formal (`make formal`): the rate-recovery invariant is proved only in
   part. The count of LLRs on every rank holds for two listed jobs (Zc 3
   and Zc 2) up to 29 and 36 cycles, four more listed jobs pass by hand, and
