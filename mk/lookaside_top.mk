@@ -37,13 +37,14 @@ la-tb-build:
 		fi; \
 	fi
 
-# Run a lookaside test list: $(call la_tb_run,LIST,NAME,WALL_SECONDS)
+# Run a lookaside test list:
+# $(call la_tb_run,LIST,NAME,WALL_SECONDS[,GENERATOR[,JOBS]])
 define la_tb_run
 	@mkdir -p $(RESULTS)
 	@if [ -x $(LA_TB_SIM) ]; then \
 		$(PYTHON) dv/tb/run_cases.py --sim $(LA_TB_SIM) --tests $(1) \
-			--cases $(LA_TB_BUILD)/$(2)/cases --generator "$(LA_TB_GENERATOR)" \
-			--logs $(LA_TB_BUILD)/$(2)/logs --results $(RESULTS)/$(2).txt --jobs $(LA_TB_JOBS) \
+			--cases $(LA_TB_BUILD)/$(2)/cases --generator "$(or $(4),$(LA_TB_GENERATOR))" \
+			--logs $(LA_TB_BUILD)/$(2)/logs --results $(RESULTS)/$(2).txt --jobs $(or $(5),$(LA_TB_JOBS)) \
 			--timeout $(3) $(if $(TB_COVERAGE_FLAGS),--coverage $(COVERAGE_DATA)/$(2)); \
 	else \
 		echo "FAIL la_tb_build see $(LA_TB_BUILD)/build.log" > $(RESULTS)/$(2).txt; \
@@ -61,15 +62,4 @@ test-lookaside-top-long: la-tb-build
 # The lookaside half of make test-soak (mk/tb.mk)
 .PHONY: test-soak-lookaside
 test-soak-lookaside:
-	@mkdir -p $(RESULTS)
-	@if [ -x $(LA_TB_SIM) ]; then \
-		$(PYTHON) dv/tb/run_cases.py --sim $(LA_TB_SIM) --tests $(SOAK_LA_TESTS) \
-			--cases $(LA_TB_BUILD)/test-soak-lookaside/cases \
-			--generator "$(SOAK_GENERATOR) --lookaside" \
-			--logs $(LA_TB_BUILD)/test-soak-lookaside/logs \
-			--results $(RESULTS)/test-soak-lookaside.txt --jobs $(SOAK_JOBS) --timeout 3600 \
-			$(if $(TB_COVERAGE_FLAGS),--coverage $(COVERAGE_DATA)/test-soak-lookaside); \
-	else \
-		echo "FAIL la_tb_build see $(LA_TB_BUILD)/build.log" > $(RESULTS)/test-soak-lookaside.txt; \
-		exit 1; \
-	fi
+	$(call la_tb_run,$(SOAK_LA_TESTS),test-soak-lookaside,3600,$(SOAK_GENERATOR) --lookaside,$(SOAK_JOBS))
