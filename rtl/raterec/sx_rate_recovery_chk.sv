@@ -183,15 +183,19 @@ module sx_rate_recovery_chk
     return x - cut;
   endfunction
 
+  // Rank of k0, or of the first position after the fillers when k0 is one
+  function automatic int first_rank(job_t job_in);
+    int start_rank;
+    start_rank = kept_below(job_in, int'(job_in.k0));
+    return (start_rank == int'(job_in.ncb_eff)) ? 0 : start_rank;
+  endfunction
+
   // Position of the LLR with index e
   function automatic int walk_position(job_t job_in, int e);
     int fill_start;
-    int start_rank;
     int rank;
     fill_start = int'(job_in.kprime) - 2 * int'(job_in.zc);
-    start_rank = kept_below(job_in, int'(job_in.k0));
-    if (start_rank == int'(job_in.ncb_eff)) start_rank = 0;
-    rank = (start_rank + e) % int'(job_in.ncb_eff);
+    rank = (first_rank(job_in) + e) % int'(job_in.ncb_eff);
     return (rank < fill_start) ? rank : rank + int'(job_in.filler);
   endfunction
 
@@ -335,9 +339,8 @@ module sx_rate_recovery_chk
     job_in = job_param[tag.handle];
     e_total = int'((tag.r >= job_in.r_high) ? job_in.e_high : job_in.e_low);
     ncb_eff = int'(job_in.ncb_eff);
-    start_rank = kept_below(job_in, int'(job_in.k0));
-    if (start_rank == ncb_eff) start_rank = 0;
-    laps  = e_total / ncb_eff;
+    start_rank = first_rank(job_in);
+    laps = e_total / ncb_eff;
     extra = e_total % ncb_eff;
     for (int rank = 0; rank < RANKS; rank++) begin
       int expected;
