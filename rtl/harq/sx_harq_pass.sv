@@ -51,6 +51,7 @@ module sx_harq_pass
 
   // Beat while the intake word is read
   typedef struct packed {
+    logic      stored;
     logic      fresh;
     logic      release_buffer;
     logic      buffer;
@@ -59,7 +60,6 @@ module sx_harq_pass
 
   // Beat while the stored word is read
   typedef struct packed {
-    logic                    stored;
     logic [LANE_LIMIT_W-1:0] ncb_limit;
     logic [LANE_LIMIT_W-1:0] fill_from;
     logic [LANE_LIMIT_W-1:0] fill_to;
@@ -193,7 +193,7 @@ module sx_harq_pass
 
   always_comb begin
     info_p0 = '0;
-    info_p0.stored = head_item.rd && !head_error;
+    info_p0.add.stored = head_item.rd && !head_error;
     info_p0.ncb_limit = lane_limit(plan.ncb, position);
     info_p0.fill_from = lane_limit(plan.fill_lo, position);
     info_p0.fill_to = lane_limit(plan.fill_hi, position);
@@ -240,15 +240,19 @@ module sx_harq_pass
     info_p3 <= info_p2.out;
   end
 
-  // Take the stored beat and build the lane masks
+  // Build the lane masks
   always_ff @(posedge clk) begin
-    stored_p2 <= info_p1.stored ? slot_rd_data : '0;
     for (int i = 0; i < LLR_BEAT; i++) begin
       ncb_mask_p2[i] <= (LANE_LIMIT_W'(i) < info_p1.ncb_limit);
       fill_mask_p2[i] <= (LANE_LIMIT_W'(i) >= info_p1.fill_from) &&
           (LANE_LIMIT_W'(i) < info_p1.fill_to);
     end
   end
+
+  // Take the stored beat. The slot RAM registers its read request beside
+  // its macros, so the beat arrives with the intake word and is added
+  // without a register of its own.
+  assign stored_p2 = info_p2.stored ? slot_rd_data : '0;
 
   // Add with saturation and force fillers
   function automatic llr_t add_sat(llr_t a, llr_t b);

@@ -63,6 +63,10 @@ module sx_sb_dma
   localparam int HIGH_W = AXI_ADDR_W - 15;
   localparam int HIGH_LOW_W = 13;
   localparam logic [1:0] JOB_ERRORS_CODE = 2'd1;
+  localparam int SLOT_ROW_DEPTH = 128;
+  localparam int SLOT_ROW_ADDR_W = $clog2(SLOT_ROW_DEPTH);
+  localparam int SLOT_ROWS = SLOT_RAM_DEPTH / SLOT_ROW_DEPTH;
+  localparam int SLOT_ROW_SEL_W = SLOT_RAM_ADDR_W - SLOT_ROW_ADDR_W;
 
   typedef enum logic [2:0] {
     WALK_IDLE,
@@ -155,6 +159,14 @@ module sx_sb_dma
   logic                                 r_last;
   logic        [        SLOT_BUF_W-1:0] r_slot;
   logic        [           TRACK_W-1:0] r_track;
+  logic                                 r_fire;
+  logic        [   SLOT_RAM_ADDR_W-1:0] land_addr;
+
+  // Slot RAM rows
+  logic        [         SLOT_ROWS-1:0] row_rd_en;
+  logic        [         SLOT_ROWS-1:0] row_wr_en;
+  logic        [         SLOT_ROWS-1:0] row_rd_sel;
+  beat_t                                row_rd_data            [SLOT_ROWS];
 
   // Writes
   logic                                 aw_valid;
@@ -510,16 +522,19 @@ module sx_sb_dma
         id_track[id_pick] <= plan.track;
       end
 
+      // Count the beats of each read as they are taken
+      if (r_fire) begin
+        id_beat[sb.rid] <= sb.rlast ? '0 : id_beat[sb.rid] + 1'b1;
+      end
+
       // Land read data
       if (r_valid) begin
-        id_beat[r_id] <= id_beat[r_id] + 1'b1;
         if (r_err) begin
           ring_err[r_slot] <= 1'b1;
         end
         if (r_last) begin
           ring_ready[r_slot] <= 1'b1;
           id_busy[r_id] <= 1'b0;
-          id_beat[r_id] <= '0;
         end
       end
     end
@@ -551,17 +566,19 @@ module sx_sb_dma
   // Read data into the slot buffer
 
   assign sb.rready = live && (rd_evt_count < EVENT_COUNT_W'(EVENT_DEPTH - 1));
+  assign r_fire = sb.rvalid && sb.rready;
+  assign land_addr = {id_slot[sb.rid], id_beat[sb.rid]};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       r_valid <= 1'b0;
     end else begin
-      r_valid <= sb.rvalid && sb.rready;
+      r_valid <= r_fire;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (sb.rvalid && sb.rready) begin
+    if (r_fire) begin
       r_id <= sb.rid;
       r_data <= beat_t'(sb.rdata);
       r_err <= sb.rresp[1];
@@ -571,18 +588,68 @@ module sx_sb_dma
     end
   end
 
-  sx_ram_1r1w #(
-      .DEPTH(SLOT_RAM_DEPTH),
-      .WIDTH($bits(beat_t))
-  ) u_slot_ram (
-      .clk    (clk),
-      .rd_en  (slot_rd_en),
-      .rd_addr(slot_rd_addr),
-      .rd_data(slot_rd_data),
-      .wr_en  (r_valid),
-      .wr_addr({r_slot, id_beat[r_id]}),
-      .wr_data(r_data)
-  );
+  // Slot RAM in rows of eight macros. Each row registers its own enables and
+  // addresses beside its macros, so that no gate drives more than eight macro
+  // pins. The write is registered from the AXI handshake and still lands with
+  // r_data, while the read data comes two cycles after the pass's request.
+  if (SLOT_RAM_DEPTH % SLOT_ROW_DEPTH != 0) begin : g_row_check
+    $error("sx_sb_dma: the slot RAM must fill whole rows");
+  end
+
+  for (genvar row = 0; row < SLOT_ROWS; row++) begin : g_slot_row
+    (* keep *)logic                       rd_en_q;
+    (* keep *)logic [SLOT_ROW_ADDR_W-1:0] rd_addr_q;
+    (* keep *)logic                       wr_en_q;
+    (* keep *)logic [SLOT_ROW_ADDR_W-1:0] wr_addr_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        rd_en_q <= 1'b0;
+        wr_en_q <= 1'b0;
+      end else begin
+        rd_en_q <= slot_rd_en &&
+            (slot_rd_addr[SLOT_RAM_ADDR_W-1-:SLOT_ROW_SEL_W] == SLOT_ROW_SEL_W'(row));
+        wr_en_q <= r_fire && (land_addr[SLOT_RAM_ADDR_W-1-:SLOT_ROW_SEL_W] == SLOT_ROW_SEL_W'(row));
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      rd_addr_q <= slot_rd_addr[SLOT_ROW_ADDR_W-1:0];
+      wr_addr_q <= land_addr[SLOT_ROW_ADDR_W-1:0];
+    end
+
+    assign row_rd_en[row] = rd_en_q;
+    assign row_wr_en[row] = wr_en_q;
+
+    sx_ram_1r1w #(
+        .DEPTH(SLOT_ROW_DEPTH),
+        .WIDTH($bits(beat_t))
+    ) u_slot_ram (
+        .clk    (clk),
+        .rd_en  (rd_en_q),
+        .rd_addr(rd_addr_q),
+        .rd_data(row_rd_data[row]),
+        .wr_en  (wr_en_q),
+        .wr_addr(wr_addr_q),
+        .wr_data(r_data)
+    );
+  end
+
+  // Select the row of the last read
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      row_rd_sel <= '0;
+    end else begin
+      row_rd_sel <= row_rd_en;
+    end
+  end
+
+  always_comb begin
+    slot_rd_data = '0;
+    for (int row = 0; row < SLOT_ROWS; row++) begin
+      slot_rd_data = slot_rd_data | (row_rd_data[row] & {$bits(beat_t) {row_rd_sel[row]}});
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Write channels

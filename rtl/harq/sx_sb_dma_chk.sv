@@ -3,7 +3,10 @@
 module sx_sb_dma_chk
   import sx_pkg::*;
   import sx_harq_pkg::*;
-(
+#(
+    parameter int SLOT_ROWS = 3,
+    parameter int SLOT_ROW_SEL_W = 2
+) (
     input logic                                 clk,
     input logic                                 rst_n,
     input logic                                 arvalid,
@@ -40,7 +43,11 @@ module sx_sb_dma_chk
     input logic [               SLOT_BUF_W-1:0] ring_head,
     input logic [          SB_SLOT_BUFFERS-1:0] ring_ready,
     input logic                                 r_valid,
-    input logic [               SLOT_BUF_W-1:0] r_slot
+    input logic [               SLOT_BUF_W-1:0] r_slot,
+    input logic                                 slot_rd_en,
+    input logic [          SLOT_RAM_ADDR_W-1:0] slot_rd_addr,
+    input logic [                SLOT_ROWS-1:0] row_rd_en,
+    input logic [                SLOT_ROWS-1:0] row_wr_en
 );
 
   // Nothing is offered or taken in reset
@@ -115,44 +122,72 @@ module sx_sb_dma_chk
       ring_count
   )'(landing_offset) < ring_count) && !ring_ready[r_slot]);
 
+  // Each slot RAM access enables exactly the row that holds its address
+  logic [SLOT_ROW_SEL_W-1:0] read_row;
+
+  assign read_row = slot_rd_addr[SLOT_RAM_ADDR_W-1-:SLOT_ROW_SEL_W];
+
+  a_slot_read_row :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_rd_en |=> row_rd_en[$past(read_row)]);
+
+  a_slot_read_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(row_rd_en));
+
+  a_slot_write_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r_valid |-> row_wr_en[r_slot[SLOT_BUF_W-1-:SLOT_ROW_SEL_W]]);
+
+  a_slot_write_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(row_wr_en));
+
+  a_slot_write_only :
+  assert property (@(posedge clk) disable iff (!rst_n) (|row_wr_en) |-> r_valid);
+
 endmodule
 
-bind sx_sb_dma sx_sb_dma_chk u_sx_sb_dma_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .arvalid    (sb.arvalid),
-    .arready    (sb.arready),
-    .arid       (sb.arid),
-    .araddr     (sb.araddr),
-    .arlen      (sb.arlen),
-    .awvalid    (sb.awvalid),
-    .awready    (sb.awready),
-    .awaddr     (sb.awaddr),
-    .awlen      (sb.awlen),
-    .wvalid     (sb.wvalid),
-    .wready     (sb.wready),
-    .wdata      (sb.wdata),
-    .wlast      (sb.wlast),
-    .rvalid     (sb.rvalid),
-    .rready     (sb.rready),
-    .rid        (sb.rid),
-    .bvalid     (sb.bvalid),
-    .bready     (sb.bready),
-    .id_busy    (id_busy),
-    .trk_valid  (trk_valid),
-    .trk_head   (trk_head),
-    .head_writes(trk_writes[trk_head]),
-    .ring_count (ring_count),
-    .walking    (walk_state == WALK_ITEMS),
-    .burst_found(burst_found),
-    .head_pop   (head_pop),
-    .head_valid (head_valid),
-    .rd_evt_push(rd_evt_push),
-    .rd_evt_room(unused_rd_evt_in_ready),
-    .wr_evt_push(wr_evt_push),
-    .wr_evt_room(wr_evt_in_ready),
-    .ring_head  (ring_head),
-    .ring_ready (ring_ready),
-    .r_valid    (r_valid),
-    .r_slot     (r_slot)
+bind sx_sb_dma sx_sb_dma_chk #(
+    .SLOT_ROWS     (SLOT_ROWS),
+    .SLOT_ROW_SEL_W(SLOT_ROW_SEL_W)
+) u_sx_sb_dma_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .arvalid     (sb.arvalid),
+    .arready     (sb.arready),
+    .arid        (sb.arid),
+    .araddr      (sb.araddr),
+    .arlen       (sb.arlen),
+    .awvalid     (sb.awvalid),
+    .awready     (sb.awready),
+    .awaddr      (sb.awaddr),
+    .awlen       (sb.awlen),
+    .wvalid      (sb.wvalid),
+    .wready      (sb.wready),
+    .wdata       (sb.wdata),
+    .wlast       (sb.wlast),
+    .rvalid      (sb.rvalid),
+    .rready      (sb.rready),
+    .rid         (sb.rid),
+    .bvalid      (sb.bvalid),
+    .bready      (sb.bready),
+    .id_busy     (id_busy),
+    .trk_valid   (trk_valid),
+    .trk_head    (trk_head),
+    .head_writes (trk_writes[trk_head]),
+    .ring_count  (ring_count),
+    .walking     (walk_state == WALK_ITEMS),
+    .burst_found (burst_found),
+    .head_pop    (head_pop),
+    .head_valid  (head_valid),
+    .rd_evt_push (rd_evt_push),
+    .rd_evt_room (unused_rd_evt_in_ready),
+    .wr_evt_push (wr_evt_push),
+    .wr_evt_room (wr_evt_in_ready),
+    .ring_head   (ring_head),
+    .ring_ready  (ring_ready),
+    .r_valid     (r_valid),
+    .r_slot      (r_slot),
+    .slot_rd_en  (slot_rd_en),
+    .slot_rd_addr(slot_rd_addr),
+    .row_rd_en   (row_rd_en),
+    .row_wr_en   (row_wr_en)
 );
