@@ -49,6 +49,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/sx_np_if.sv" -match "*'done_slot'*"
 // (p1_next_iter0); p1_iter0 is kept for the array's checker.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/sx_np_if.sv" -match "*'p1_iter0'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/sx_lanes_if.sv" -match "*'valid'*"
+// The slot RAM's row write enables are gathered for the DMA's checker.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/harq/sx_sb_dma.sv" -match "*'row_wr_en'*"
 // Group tests rotate within 16 lanes and take the offset from bits 8:5.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/sx_lane_test_if.sv" -match "*'rotate'*"
 // The epoch manager keeps four epochs and indexes them by the low bits.
