@@ -1614,9 +1614,20 @@ it is (``make synth UNIT=sx_intake_dma_part RTL_F=rtl/sx_ldpc_lookaside.f``).
    * - ``sx_harq_combiner`` (``make synth UNIT=sx_harq_combiner``)
      - 14, each 24 pins: the read address of the slot RAM from the combine
        pass and its write address (``{r_slot, id_beat[r_id]}``)
-     - not changed
-     - The read address is formed from the pass's issue in its own cycle,
-       and the write address looks up the beat count of the registered ID.
+     - The slot RAM is split into one RAM per row of eight macros, and each
+       row registers its own read and write enables and addresses. The
+       write is registered from the AXI read handshake, where the beat
+       count now advances, and lands in the same cycle as before. The read
+       is registered from the pass's request, and the pass adds the stored
+       beat straight from the RAM in the stage that held its register
+       before, so the pass keeps its depth and ``test-harq`` its combine
+       rates.
+     - none. 182,762 cells (184,129 before), 27,638 flops (28,104), 36
+       macros, 34,225 µm² (34,527), worst slack 366.5 ps (409.3) on the
+       same port-to-port path from ``ibuf_full_valid`` to ``ibuf_rd_en``
+       within the 600 ps through budget, register to register 1,637.1 ps
+       (1,347.6). ``sx_sb_dma`` alone 19,069 cells (20,023) and worst slack
+       1,242.3 ps (1,269.5).
    * - ``sx_np_array`` (``make synth UNIT=sx_np_top``)
      - 28: the read and write enables and addresses of the Q RAM (16 nets,
        each 69 pins), the write address of the sign store
@@ -2267,7 +2278,9 @@ the output ``flag_wr_err``, a path through the part with 600 ps of the port
 budget, and its worst hold path at BC (13.8 ps) into a parameter RAM macro.
 The combine pass part has its worst setup path at WC (42.6 ps) from the
 input ``head_item[33]`` to the output ``ibuf_rd_en``, also a path through
-the part.
+the part. That layout was made before the pass took the stored beat straight
+from the slot RAM, so its input ``slot_rd_data`` now meets the adders
+instead of a register, and that path has not been laid out.
 
 Intake and rate recovery
 ------------------------

@@ -383,11 +383,13 @@ RAM read enable is not yet registered that way.
 Every synthesis run lists the drivers of more than eight macro input pins
 (`macro_fanout.rpt`). The store now splits each macro group into parts of at
 most three columns with their own address and enable registers, the lookaside
-LLR reader keeps a copy of its buffer pointers for each macro row, and the
-result writer keeps the two half flags of a beat out of its macros, so none
-of these units has such a net (`make synth UNIT=sx_llr_store`, `make synth
-UNIT=sx_intake_dma_part RTL_F=rtl/sx_ldpc_lookaside.f` and the same for
-`sx_out_dma_part`). The rate recovery, the combiner and the array still have
+LLR reader keeps a copy of its buffer pointers for each macro row, the
+result writer keeps the two half flags of a beat out of its macros, and the
+combiner's soft-buffer DMA registers the slot RAM's enables and addresses
+beside each row of eight macros, so none of these units has such a net
+(`make synth UNIT=sx_llr_store`, `make synth UNIT=sx_intake_dma_part
+RTL_F=rtl/sx_ldpc_lookaside.f` and the same for `sx_out_dma_part`, `make
+synth UNIT=sx_harq_combiner`). The rate recovery and the array still have
 them (see the known issues).
 
 Layout (`make pnr`, outside CI, stock OpenROAD flow on ASAP7, WC and BC
@@ -423,7 +425,7 @@ delays and the port budgets are the same in both.
 | `sx_harq_plan_part` | the planner of `sx_harq_combiner` | 14,599 | 0 | 246.1 / 438.4 | 30.7 / 47.3 | 0 | 51 min, 5.8 GB | passes |
 | `sx_harq_stage_part` | the column staging of `sx_harq_combiner`, one bit plane, with the pass's staging queue | 21,522 | 0 | 292.4 / 459.1 | 45.1 / 50.9 | 0 | 61 min, 6.7 GB | passes |
 | `sx_harq_ctx_part` | the context table of `sx_harq_combiner`, the lower 128 of its 256 slots | 17,703 | 6 | 33.5 / 317.9 | 35.2 / 13.8 | 0 | 50 min, 6.8 GB | passes |
-| `sx_harq_pass_part` | the combine pass of `sx_harq_combiner`, 16 of its 64 LLR lanes | 14,624 | 0 | 42.6 / 336.7 | 23.2 / 31.0 | 0 | 30 min, 5.4 GB | passes |
+| `sx_harq_pass_part` | the combine pass of `sx_harq_combiner`, 16 of its 64 LLR lanes | 14,624 | 0 | 42.6 / 336.7 | 23.2 / 31.0 | 0 | 30 min, 5.4 GB | passes (RTL before the stored beat came straight from the slot RAM) |
 | `sx_sb_dma_part` | the whole soft-buffer DMA of `sx_harq_combiner` | 19,774 after synthesis | 24 | not reached | -326.3 before hold repair | not reached | 6 min and 6 min | stopped twice in clock tree synthesis (macro placement, then the hold-buffer limit); a third attempt with macros placed by hand and the current SDC is prepared, not run |
 | `sx_lookaside_front_part` | `sx_front_ring_regs`, `sx_front_ring` and `sx_host_arbiter` of the lookaside top | 13,708 | 0 | 16.2 / 323.1 | 38.3 / 48.3 | 0 | 35 min, 5.5 GB | passes (second attempt, 30 % utilization, 50 ps repair margin) |
 | `sx_intake_dma_part` | `sx_intake_dma` with a job queue of 8 | 20,345 | 16 | 442.0 / 529.2 | 48.5 / 8.4 | 0 | 61 min, 8.9 GB | passes (second attempt, hold-buffer limit raised to 50 %) |
@@ -590,11 +592,10 @@ summary:
   placement). That enable is now registered beside each slice of twelve
   Q RAM macro slices, fed a cycle early from the sequencer, and the tops
   have not been synthesized with it.
-- Nets into more than eight macro pins remain in three units (unit runs of
+- Nets into more than eight macro pins remain in two units (unit runs of
   `make synth`): the four intake-buffer RAMs of the rate recovery (56 address
   nets of 16 pins, selected in their own cycle between the combiner and the
-  accumulation), the combiner's slot RAM (14 address nets of 24 pins), and
-  the array's sign store (14 address nets of 35 pins). The array's Q RAM
+  accumulation) and the array's sign store (14 address nets of 35 pins). The array's Q RAM
   enable and address, 16 nets of 69 pins in that run, are now registered
   per slice of six macro columns; its write enable and address still reach
   every macro from one register each. The new early read enable
