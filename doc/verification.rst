@@ -249,7 +249,10 @@ grid points around it and interpolated in log BLER.
 The last runs of ``make fxloss`` (default algorithm) and of ``make fxloss
 FXLOSS_ARGS='--algorithm "Normalized min-sum"'`` (scaling 0.75) measured the
 following SNR at 10 % BLER, in dB. Both meet the target on all six
-configurations. py3gpp's default algorithm has no correction of the min-sum
+configurations. The model and default columns are of the present layer
+orders. The normalized columns are of a run with the earlier layer orders,
+which has not been repeated, and their difference is taken from that run's
+model figures. py3gpp's default algorithm has no correction of the min-sum
 magnitudes, so the comparison with it is a lenient one, and the normalized
 decoder is the closer reference.
 
@@ -263,44 +266,45 @@ decoder is the closer reference.
      - py3gpp normalized
      - Model minus normalized
    * - ``bg1_zc104_r1/3``
-     - -3.74
+     - -3.73
      - -2.53
-     - -1.21
+     - -1.20
      - -3.46
      - -0.27
    * - ``bg1_zc64_r1/2``
-     - -1.44
+     - -1.40
      - -0.48
-     - -0.96
+     - -0.92
      - -1.19
      - -0.25
    * - ``bg1_zc36_r8/9``
-     - 3.64
+     - 3.65
      - 3.86
-     - -0.22
+     - -0.21
      - 3.62
      - +0.03
    * - ``bg2_zc104_r1/5``
-     - -6.01
+     - -6.00
      - -4.93
-     - -1.08
+     - -1.07
      - -5.79
      - -0.22
    * - ``bg2_zc52_r1/2``
-     - -1.18
+     - -1.17
      - -0.67
      - -0.50
      - -1.13
      - -0.04
    * - ``bg2_zc20_r2/3``
-     - 1.13
+     - 1.14
      - 1.34
      - -0.21
      - 1.17
      - -0.04
 
-The two runs took 55 and 31 minutes on 8 cores that other builds were also
-using (96 and 90 CPU-minutes).
+The default run took 39 minutes with two workers (``FXLOSS_ARGS='--workers
+2'``) on a machine that other builds were also using. The run with the
+earlier orders had taken 55 minutes on 8 cores, and the normalized one 31.
 
 Test cases
 ----------

@@ -279,24 +279,23 @@ depend on the order in which the memory model returns the first 16 reads:
 seeds 1 to 4 of the same bench gave 59.81 to 63.72.
 
 Fixed-point loss at 10 % BLER, 8 iterations, 1,000 blocks a point, model
-minus py3gpp's floating-point layered decoder (`make fxloss`, outside CI).
-The figures were measured with the layer orders before the present ones,
-which change the order of the layers and so the decoded values, and
-`make fxloss` has not been run with the present orders:
+minus py3gpp's floating-point layered decoder (`make fxloss`, outside CI):
 
 | Configuration | Loss (dB) | Target (dB) |
 |---|---|---|
-| BG1 Zc 104, rate 1/3 | -1.21 | 0.25 |
-| BG1 Zc 64, rate 1/2 | -0.96 | 0.25 |
-| BG1 Zc 36, rate 8/9 | -0.22 | 0.25 |
-| BG2 Zc 104, rate 1/5 | -1.08 | 0.25 |
+| BG1 Zc 104, rate 1/3 | -1.20 | 0.25 |
+| BG1 Zc 64, rate 1/2 | -0.92 | 0.25 |
+| BG1 Zc 36, rate 8/9 | -0.21 | 0.25 |
+| BG2 Zc 104, rate 1/5 | -1.07 | 0.25 |
 | BG2 Zc 52, rate 1/2 | -0.50 | 0.25 |
 | BG2 Zc 20, rate 2/3 | -0.21 | 0.25 |
 
 py3gpp's default algorithm is min-sum without correction. Against its
-normalized min-sum (0.75) the model is within +0.03 dB on the same six
-configurations. The LLR scale and the offset were chosen on five of these
-configurations, so the figures are not independent of that choice.
+normalized min-sum (0.75) the model was within +0.03 dB on the same six
+configurations with the earlier layer orders, and that run has not been
+repeated with the present ones. The LLR scale and the offset were chosen on
+five of these configurations, so the figures are not independent of that
+choice.
 
 Online test and repair:
 
@@ -547,8 +546,9 @@ in place), `make fxloss`, `make faultsim`, `make synth`, `make pnr`,
 Every failing case is listed in `dv/known_issues.txt` with its reason. In
 summary:
 
-- The fixed-point loss (`make fxloss`) was measured with the earlier layer
-  orders and has not been measured with the present ones.
+- The fixed-point loss against py3gpp's normalized min-sum (`make fxloss
+  FXLOSS_ARGS='--algorithm "Normalized min-sum"'`) was measured with the
+  earlier layer orders and has not been measured with the present ones.
 - Test quality is 93.56 % (lane 9 of group 5) and 93.53 % (lane 3 of
   group 17) against 95 % (`make faultsim`), after two attempts of the
   redesigned test (slices built per position, then a check-store write and
