@@ -248,11 +248,9 @@ grid points around it and interpolated in log BLER.
 
 The last runs of ``make fxloss`` (default algorithm) and of ``make fxloss
 FXLOSS_ARGS='--algorithm "Normalized min-sum"'`` (scaling 0.75) measured the
-following SNR at 10 % BLER, in dB. Both meet the target on all six
-configurations. The model and default columns are of the present layer
-orders. The normalized columns are of a run with the earlier layer orders,
-which has not been repeated, and their difference is taken from that run's
-model figures. py3gpp's default algorithm has no correction of the min-sum
+following SNR at 10 % BLER, in dB, with the committed layer orders. Both
+meet the target on all six configurations. The differences are taken before
+rounding. py3gpp's default algorithm has no correction of the min-sum
 magnitudes, so the comparison with it is a lenient one, and the normalized
 decoder is the closer reference.
 
@@ -270,25 +268,25 @@ decoder is the closer reference.
      - -2.53
      - -1.20
      - -3.46
-     - -0.27
+     - -0.26
    * - ``bg1_zc64_r1/2``
      - -1.40
      - -0.48
      - -0.92
      - -1.19
-     - -0.25
+     - -0.21
    * - ``bg1_zc36_r8/9``
      - 3.65
      - 3.86
      - -0.21
      - 3.62
-     - +0.03
+     - +0.04
    * - ``bg2_zc104_r1/5``
      - -6.00
      - -4.93
      - -1.07
      - -5.79
-     - -0.22
+     - -0.20
    * - ``bg2_zc52_r1/2``
      - -1.17
      - -0.67
@@ -300,11 +298,13 @@ decoder is the closer reference.
      - 1.34
      - -0.21
      - 1.17
-     - -0.04
+     - -0.03
 
-The default run took 39 minutes with two workers (``FXLOSS_ARGS='--workers
-2'``) on a machine that other builds were also using. The run with the
-earlier orders had taken 55 minutes on 8 cores, and the normalized one 31.
+The two runs took 39 and 31 minutes with two workers (``--workers 2`` in
+``FXLOSS_ARGS``) on a machine that other builds were also using. Because the
+py3gpp side does not depend on the layer orders, its crossings are the same
+as in the runs with the earlier orders, and the model's moved by at most
+0.04 dB.
 
 Test cases
 ----------

@@ -291,11 +291,11 @@ minus py3gpp's floating-point layered decoder (`make fxloss`, outside CI):
 | BG2 Zc 20, rate 2/3 | -0.21 | 0.25 |
 
 py3gpp's default algorithm is min-sum without correction. Against its
-normalized min-sum (0.75) the model was within +0.03 dB on the same six
-configurations with the earlier layer orders, and that run has not been
-repeated with the present ones. The LLR scale and the offset were chosen on
-five of these configurations, so the figures are not independent of that
-choice.
+normalized min-sum (0.75) the model is within +0.04 dB on the same six
+configurations
+(`make fxloss FXLOSS_ARGS='--algorithm "Normalized min-sum"'`). The LLR
+scale and the offset were chosen on five of these configurations, so the
+figures are not independent of that choice.
 
 Online test and repair:
 
@@ -546,9 +546,6 @@ in place), `make fxloss`, `make faultsim`, `make synth`, `make pnr`,
 Every failing case is listed in `dv/known_issues.txt` with its reason. In
 summary:
 
-- The fixed-point loss against py3gpp's normalized min-sum (`make fxloss
-  FXLOSS_ARGS='--algorithm "Normalized min-sum"'`) was measured with the
-  earlier layer orders and has not been measured with the present ones.
 - Test quality is 93.56 % (lane 9 of group 5) and 93.53 % (lane 3 of
   group 17) against 95 % (`make faultsim`), after two attempts of the
   redesigned test (slices built per position, then a check-store write and
