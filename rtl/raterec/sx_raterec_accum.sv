@@ -40,6 +40,11 @@ module sx_raterec_accum
   localparam int LANE_LIMIT_W = WORD_LANE_W + 1;
   localparam int PORTS = ACCUM_PORTS;
 
+  // Split each RAM into slices of four macro columns (32 lanes), so that the
+  // registered enable and address of a slice reach at most eight macros
+  localparam int RAM_SLICE_LANES = 32;
+  localparam int RAM_SLICES = (WORD_LANES + RAM_SLICE_LANES - 1) / RAM_SLICE_LANES;
+
   typedef logic [WORD_LANES-1:0] word_mask_t;
   typedef buffer_word_t [IBUF_BANKS-1:0] bank_data_t;
 
@@ -52,93 +57,122 @@ module sx_raterec_accum
   // Rank word index of a combiner read, where -1 means no word
   typedef logic signed [IBUF_ADDR_W:0] rank_word_t;
 
+  // Bank access of each arriving piece, a cycle ahead of its read
+  logic         [       PORTS-1:0][ IBUF_ADDR_W-1:0]                 piece_word;
+  logic         [       PORTS-1:0][WORD_COUNT_W-1:0]                 piece_end;
+  logic         [       PORTS-1:0][  IBUF_BANKS-1:0]                 piece_en;
+  bank_addr_t   [       PORTS-1:0][  IBUF_BANKS-1:0]                 piece_addr;
+
   // Read stage
-  logic         [       PORTS-1:0]                   x_valid;
-  accum_piece_t [       PORTS-1:0]                   x;
-  logic         [       PORTS-1:0][ IBUF_ADDR_W-1:0] x_word;
-  logic         [       PORTS-1:0][WORD_COUNT_W-1:0] x_end;
-  logic         [       PORTS-1:0]                   x_spill;
-  logic         [       PORTS-1:0][  IBUF_BANKS-1:0] x_en;
-  bank_addr_t   [       PORTS-1:0][  IBUF_BANKS-1:0] x_addr;
-  word_mask_t   [       PORTS-1:0][  IBUF_BANKS-1:0] x_mask;
-  logic         [       PORTS-1:0][  IBUF_BANKS-1:0] x_written;
-  logic         [       PORTS-1:0][  IBUF_BANKS-1:0] x_match_c;
-  logic         [       PORTS-1:0][  IBUF_BANKS-1:0] x_match_w;
-  buffer_word_t [       PORTS-1:0]                   x_rotated;
-  word_mask_t   [       PORTS-1:0]                   first_lanes;
-  word_mask_t   [       PORTS-1:0]                   second_lanes;
-  logic         [       PORTS-1:0]                   x_at_zero;
-  logic         [       PORTS-1:0]                   x_zero_en;
-  word_mask_t   [       PORTS-1:0]                   x_zero_mask;
-  buffer_word_t [       PORTS-1:0]                   x_zero_llr;
+  logic         [       PORTS-1:0]                                   x_valid;
+  accum_piece_t [       PORTS-1:0]                                   x;
+  logic         [       PORTS-1:0][ IBUF_ADDR_W-1:0]                 x_word;
+  logic         [       PORTS-1:0][WORD_COUNT_W-1:0]                 x_end;
+  logic         [       PORTS-1:0]                                   x_spill;
+  logic         [       PORTS-1:0][  IBUF_BANKS-1:0]                 x_en;
+  bank_addr_t   [       PORTS-1:0][  IBUF_BANKS-1:0]                 x_addr;
+  word_mask_t   [       PORTS-1:0][  IBUF_BANKS-1:0]                 x_mask;
+  logic         [       PORTS-1:0][  IBUF_BANKS-1:0]                 x_written;
+  logic         [       PORTS-1:0][  IBUF_BANKS-1:0]                 x_match_c;
+  logic         [       PORTS-1:0][  IBUF_BANKS-1:0]                 x_match_w;
+  buffer_word_t [       PORTS-1:0]                                   x_rotated;
+  word_mask_t   [       PORTS-1:0]                                   first_lanes;
+  word_mask_t   [       PORTS-1:0]                                   second_lanes;
+  logic         [       PORTS-1:0]                                   x_at_zero;
+  logic         [       PORTS-1:0]                                   x_zero_en;
+  word_mask_t   [       PORTS-1:0]                                   x_zero_mask;
+  buffer_word_t [       PORTS-1:0]                                   x_zero_llr;
 
   // Add stage
-  logic         [       PORTS-1:0]                   c_valid;
-  logic         [       PORTS-1:0]                   c_buffer;
-  logic         [       PORTS-1:0][  IBUF_BANKS-1:0] c_en;
-  bank_addr_t   [       PORTS-1:0][  IBUF_BANKS-1:0] c_addr;
-  word_mask_t   [       PORTS-1:0][  IBUF_BANKS-1:0] c_mask;
-  logic         [       PORTS-1:0][  IBUF_BANKS-1:0] c_written;
-  logic         [       PORTS-1:0][  IBUF_BANKS-1:0] c_from_w;
-  logic         [       PORTS-1:0][  IBUF_BANKS-1:0] c_from_w2;
-  buffer_word_t [       PORTS-1:0]                   c_llr;
-  logic         [       PORTS-1:0]                   c_end;
-  cb_tag_t      [       PORTS-1:0]                   c_tag;
-  bank_data_t   [       PORTS-1:0]                   c_base;
-  bank_data_t   [       PORTS-1:0]                   c_sum;
+  logic         [       PORTS-1:0]                                   c_valid;
+  logic         [       PORTS-1:0]                                   c_buffer;
+  logic         [       PORTS-1:0][  IBUF_BANKS-1:0]                 c_en;
+  bank_addr_t   [       PORTS-1:0][  IBUF_BANKS-1:0]                 c_addr;
+  word_mask_t   [       PORTS-1:0][  IBUF_BANKS-1:0]                 c_mask;
+  logic         [       PORTS-1:0][  IBUF_BANKS-1:0]                 c_written;
+  logic         [       PORTS-1:0][  IBUF_BANKS-1:0]                 c_from_w;
+  logic         [       PORTS-1:0][  IBUF_BANKS-1:0]                 c_from_w2;
+  buffer_word_t [       PORTS-1:0]                                   c_llr;
+  logic         [       PORTS-1:0]                                   c_end;
+  cb_tag_t      [       PORTS-1:0]                                   c_tag;
+  bank_data_t   [       PORTS-1:0]                                   c_base;
+  bank_data_t   [       PORTS-1:0]                                   c_sum;
 
   // Write stage and the word written the cycle before
-  logic         [       PORTS-1:0]                   w_valid;
-  logic         [       PORTS-1:0]                   w_buffer;
-  logic         [       PORTS-1:0][  IBUF_BANKS-1:0] w_en;
-  bank_addr_t   [       PORTS-1:0][  IBUF_BANKS-1:0] w_addr;
-  bank_data_t   [       PORTS-1:0]                   w_data;
-  logic         [       PORTS-1:0]                   w_end;
-  cb_tag_t      [       PORTS-1:0]                   w_tag;
-  bank_data_t   [       PORTS-1:0]                   w2_data;
-  logic         [IBUF_BUFFERS-1:0][  IBUF_BANKS-1:0] ram_wr_port;
+  logic         [       PORTS-1:0]                                   w_valid;
+  logic         [       PORTS-1:0]                                   w_buffer;
+  logic         [       PORTS-1:0][  IBUF_BANKS-1:0]                 w_en;
+  bank_addr_t   [       PORTS-1:0][  IBUF_BANKS-1:0]                 w_addr;
+  bank_data_t   [       PORTS-1:0]                                   w_data;
+  logic         [       PORTS-1:0]                                   w_end;
+  cb_tag_t      [       PORTS-1:0]                                   w_tag;
+  bank_data_t   [       PORTS-1:0]                                   w2_data;
+  logic         [IBUF_BUFFERS-1:0][  IBUF_BANKS-1:0]                 ram_wr_port;
 
   // Rank word zero of each buffer, kept in flops
-  logic         [       PORTS-1:0]                   c_zero_en;
-  word_mask_t   [       PORTS-1:0]                   c_zero_mask;
-  buffer_word_t [       PORTS-1:0]                   c_zero_llr;
-  buffer_word_t [       PORTS-1:0]                   c_zero_sum;
-  buffer_word_t [IBUF_BUFFERS-1:0]                   zero_word;
-  logic         [IBUF_BUFFERS-1:0]                   zero_written;
-  buffer_word_t [IBUF_BUFFERS-1:0]                   zero_value;
-  logic                                              q_lower_zero;
-  logic                                              q_upper_zero;
+  logic         [       PORTS-1:0]                                   c_zero_en;
+  word_mask_t   [       PORTS-1:0]                                   c_zero_mask;
+  buffer_word_t [       PORTS-1:0]                                   c_zero_llr;
+  buffer_word_t [       PORTS-1:0]                                   c_zero_sum;
+  buffer_word_t [IBUF_BUFFERS-1:0]                                   zero_word;
+  logic         [IBUF_BUFFERS-1:0]                                   zero_written;
+  buffer_word_t [IBUF_BUFFERS-1:0]                                   zero_value;
 
   // Valid flags and RAM ports
-  logic         [IBUF_BUFFERS-1:0][  IBUF_WORDS-1:0] written;
-  logic         [IBUF_BUFFERS-1:0][  IBUF_BANKS-1:0] ram_rd_en;
-  bank_addr_t   [IBUF_BUFFERS-1:0][  IBUF_BANKS-1:0] ram_rd_addr;
-  buffer_word_t [IBUF_BUFFERS-1:0][  IBUF_BANKS-1:0] ram_rd_data;
-  logic         [IBUF_BUFFERS-1:0][  IBUF_BANKS-1:0] ram_wr_en;
-  bank_addr_t   [IBUF_BUFFERS-1:0][  IBUF_BANKS-1:0] ram_wr_addr;
-  buffer_word_t [IBUF_BUFFERS-1:0][  IBUF_BANKS-1:0] ram_wr_data;
+  logic         [IBUF_BUFFERS-1:0][  IBUF_WORDS-1:0]                 written;
+  logic         [IBUF_BUFFERS-1:0][  IBUF_BANKS-1:0]                 ram_rd_en;
+  bank_addr_t   [IBUF_BUFFERS-1:0][  IBUF_BANKS-1:0]                 ram_rd_addr;
+  buffer_word_t [IBUF_BUFFERS-1:0][  IBUF_BANKS-1:0]                 ram_rd_data;
+  logic         [IBUF_BUFFERS-1:0][  IBUF_BANKS-1:0]                 ram_wr_en;
+  bank_addr_t   [IBUF_BUFFERS-1:0][  IBUF_BANKS-1:0]                 ram_wr_addr;
+  buffer_word_t [IBUF_BUFFERS-1:0][  IBUF_BANKS-1:0]                 ram_wr_data;
+  logic         [IBUF_BUFFERS-1:0][  IBUF_BANKS-1:0]                 read_next_en;
+  bank_addr_t   [IBUF_BUFFERS-1:0][  IBUF_BANKS-1:0]                 read_next_addr;
+  logic         [IBUF_BUFFERS-1:0][  IBUF_BANKS-1:0]                 write_next_port;
+  logic         [IBUF_BUFFERS-1:0][  IBUF_BANKS-1:0]                 write_next_en;
+  bank_addr_t   [IBUF_BUFFERS-1:0][  IBUF_BANKS-1:0]                 write_next_addr;
+
+  // Registered enables and addresses of the RAM slices
+  logic         [IBUF_BUFFERS-1:0][  IBUF_BANKS-1:0][RAM_SLICES-1:0] slice_read_en;
+  bank_addr_t   [IBUF_BUFFERS-1:0][  IBUF_BANKS-1:0][RAM_SLICES-1:0] slice_read_addr;
+  logic         [IBUF_BUFFERS-1:0][  IBUF_BANKS-1:0][RAM_SLICES-1:0] slice_write_en;
+  bank_addr_t   [IBUF_BUFFERS-1:0][  IBUF_BANKS-1:0][RAM_SLICES-1:0] slice_write_addr;
 
   // Combiner read
-  rank_map_t                                         p_map;
-  pos_t                                              p_pos;
-  logic                                              p_shifted;
-  logic signed  [         NCB_W:0]                   p_base;
-  rank_word_t                                        p_lower;
-  rank_word_t                                        p_upper;
-  bank_addr_t   [  IBUF_BANKS-1:0]                   p_addr;
-  logic                                              q_valid;
-  logic                                              q_buffer;
-  logic                                              q_lower_bank;
-  logic         [             1:0]                   q_written;
-  logic                                              q_shifted;
-  logic         [ WORD_LANE_W-1:0]                   q_rotate;
-  logic         [LANE_LIMIT_W-1:0]                   q_ncb_limit;
-  logic         [LANE_LIMIT_W-1:0]                   q_fill_from;
-  logic         [LANE_LIMIT_W-1:0]                   q_fill_to;
-  buffer_word_t                                      q_lower;
-  buffer_word_t                                      q_upper;
-  buffer_word_t                                      q_window;
-  buffer_word_t                                      q_data;
+  rank_map_t                                                         p_map;
+  pos_t                                                              p_pos;
+  logic                                                              p_shifted;
+  logic signed  [         NCB_W:0]                                   p_base;
+  rank_word_t                                                        p_lower;
+  rank_word_t                                                        p_upper;
+  bank_addr_t   [  IBUF_BANKS-1:0]                                   p_addr;
+  logic                                                              q_valid;
+  logic                                                              q_buffer;
+  logic                                                              q_lower_bank;
+  logic         [             1:0]                                   q_written;
+  logic                                                              q_lower_zero;
+  logic                                                              q_upper_zero;
+  logic                                                              q_shifted;
+  logic         [ WORD_LANE_W-1:0]                                   q_rotate;
+  logic         [LANE_LIMIT_W-1:0]                                   q_ncb_limit;
+  logic         [LANE_LIMIT_W-1:0]                                   q_fill_from;
+  logic         [LANE_LIMIT_W-1:0]                                   q_fill_to;
+  logic                                                              q_zero_written;
+  logic                                                              r_buffer;
+  logic                                                              r_lower_bank;
+  logic         [             1:0]                                   r_written;
+  logic                                                              r_lower_zero;
+  logic                                                              r_upper_zero;
+  logic                                                              r_zero_written;
+  logic                                                              r_shifted;
+  logic         [ WORD_LANE_W-1:0]                                   r_rotate;
+  logic         [LANE_LIMIT_W-1:0]                                   r_ncb_limit;
+  logic         [LANE_LIMIT_W-1:0]                                   r_fill_from;
+  logic         [LANE_LIMIT_W-1:0]                                   r_fill_to;
+  buffer_word_t                                                      r_zero;
+  buffer_word_t                                                      r_lower;
+  buffer_word_t                                                      r_upper;
+  buffer_word_t                                                      r_window;
 
   // Run one pipeline per port. The two ports never hold the same buffer, so
   // each forwards only from its own stages.
@@ -155,6 +189,37 @@ module sx_raterec_accum
     always_ff @(posedge clk) begin
       if (piece_valid[port]) begin
         x[port] <= piece[port];
+      end
+    end
+
+    // Find the bank words of the piece a cycle ahead, so that the RAM slices
+    // can register their read enables and addresses
+    assign piece_word[port] = piece[port].pos[WORD_LANE_W+:IBUF_ADDR_W];
+    assign piece_end[port]  = WORD_COUNT_W'(piece[port].pos[WORD_LANE_W-1:0]) + piece[port].count;
+
+    always_comb begin
+      for (int bank = 0; bank < IBUF_BANKS; bank++) begin
+        if (piece_word[port][0] == 1'(bank)) begin
+          piece_en[port][bank] = piece_valid[port] && (piece_word[port] != '0);
+        end else begin
+          piece_en[port][bank] = piece_valid[port] && (piece_end[port] > WORD_COUNT_W'(WORD_LANES));
+        end
+      end
+      piece_addr[port][1] = piece_word[port][IBUF_ADDR_W-1:1];
+      piece_addr[port][0] = piece_word[port][IBUF_ADDR_W-1:1] + bank_addr_t'(piece_word[port][0]);
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        x_en[port] <= '0;
+      end else begin
+        x_en[port] <= piece_en[port];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (piece_valid[port]) begin
+        x_addr[port] <= piece_addr[port];
       end
     end
 
@@ -190,16 +255,8 @@ module sx_raterec_accum
 
     always_comb begin
       for (int bank = 0; bank < IBUF_BANKS; bank++) begin
-        if (x_word[port][0] == 1'(bank)) begin
-          x_en[port][bank]   = x_valid[port] && !x_at_zero[port];
-          x_mask[port][bank] = first_lanes[port];
-        end else begin
-          x_en[port][bank]   = x_valid[port] && x_spill[port];
-          x_mask[port][bank] = second_lanes[port];
-        end
+        x_mask[port][bank] = (x_word[port][0] == 1'(bank)) ? first_lanes[port] : second_lanes[port];
       end
-      x_addr[port][1] = x_word[port][IBUF_ADDR_W-1:1];
-      x_addr[port][0] = x_word[port][IBUF_ADDR_W-1:1] + bank_addr_t'(x_word[port][0]);
     end
 
     // Rotate the run onto position lanes
@@ -362,24 +419,40 @@ module sx_raterec_accum
   // sign-extends a one-bit select of a signed word cast to a signed type
   assign p_addr[0] = bank_addr_t'((p_lower >>> 1) + rank_word_t'({1'b0, p_lower[0]}));
 
-  // Share each read port between accumulation and the combiner, and give
-  // each write port to the accumulation port that holds the buffer
+  // Share each read port between accumulation and the combiner a cycle
+  // ahead of the read. A buffer is either filled or read by the combiner,
+  // never both, so at most one request meets a RAM.
   always_comb begin
     for (int buffer = 0; buffer < IBUF_BUFFERS; buffer++) begin
       for (int bank = 0; bank < IBUF_BANKS; bank++) begin
         logic combiner;
         logic tail_read;
         combiner = rd_en && (rd_buffer == 1'(buffer));
-        tail_read = x_en[1][bank] && (x[1].buffer == 1'(buffer));
-        ram_rd_en[buffer][bank] = combiner || tail_read ||
-            (x_en[0][bank] && (x[0].buffer == 1'(buffer)));
+        tail_read = piece_en[1][bank] && (piece[1].buffer == 1'(buffer));
+        read_next_en[buffer][bank] = combiner || tail_read ||
+            (piece_en[0][bank] && (piece[0].buffer == 1'(buffer)));
         if (combiner) begin
-          ram_rd_addr[buffer][bank] = p_addr[bank];
+          read_next_addr[buffer][bank] = p_addr[bank];
         end else if (tail_read) begin
-          ram_rd_addr[buffer][bank] = x_addr[1][bank];
+          read_next_addr[buffer][bank] = piece_addr[1][bank];
         end else begin
-          ram_rd_addr[buffer][bank] = x_addr[0][bank];
+          read_next_addr[buffer][bank] = piece_addr[0][bank];
         end
+      end
+    end
+  end
+
+  // Give each write port to the accumulation port that holds the buffer, a
+  // cycle ahead from the add stage and again in the write stage for the data
+  // and the valid flags
+  always_comb begin
+    for (int buffer = 0; buffer < IBUF_BUFFERS; buffer++) begin
+      for (int bank = 0; bank < IBUF_BANKS; bank++) begin
+        write_next_port[buffer][bank] = c_valid[1] && c_en[1][bank] && (c_buffer[1] == 1'(buffer));
+        write_next_en[buffer][bank] = write_next_port[buffer][bank] ||
+            (c_valid[0] && c_en[0][bank] && (c_buffer[0] == 1'(buffer)));
+        write_next_addr[buffer][bank] = write_next_port[buffer][bank] ? c_addr[1][bank] :
+            c_addr[0][bank];
         ram_wr_port[buffer][bank] = w_valid[1] && w_en[1][bank] && (w_buffer[1] == 1'(buffer));
         ram_wr_en[buffer][bank] = ram_wr_port[buffer][bank] ||
             (w_valid[0] && w_en[0][bank] && (w_buffer[0] == 1'(buffer)));
@@ -389,20 +462,54 @@ module sx_raterec_accum
     end
   end
 
+  // Build each RAM from slices that register their own enables and
+  // addresses. The copies are kept, so that synthesis does not merge them
+  // into one register that drives every macro of the RAM.
   for (genvar buffer = 0; buffer < IBUF_BUFFERS; buffer++) begin : g_buffer
     for (genvar bank = 0; bank < IBUF_BANKS; bank++) begin : g_bank
-      sx_ram_1r1w #(
-          .DEPTH(IBUF_BANK_WORDS),
-          .WIDTH($bits(buffer_word_t))
-      ) u_ram (
-          .clk    (clk),
-          .rd_en  (ram_rd_en[buffer][bank]),
-          .rd_addr(ram_rd_addr[buffer][bank]),
-          .rd_data(ram_rd_data[buffer][bank]),
-          .wr_en  (ram_wr_en[buffer][bank]),
-          .wr_addr(ram_wr_addr[buffer][bank]),
-          .wr_data(ram_wr_data[buffer][bank])
-      );
+      for (genvar slice = 0; slice < RAM_SLICES; slice++) begin : g_slice
+        localparam int FIRST = slice * RAM_SLICE_LANES;
+        localparam int SLICE_LANES = (WORD_LANES - FIRST < RAM_SLICE_LANES) ? WORD_LANES - FIRST :
+            RAM_SLICE_LANES;
+
+        (* keep *)logic       read_en_q;
+        (* keep *)bank_addr_t read_addr_q;
+        (* keep *)logic       write_en_q;
+        (* keep *)bank_addr_t write_addr_q;
+
+        always_ff @(posedge clk) begin
+          if (!rst_n) begin
+            read_en_q  <= 1'b0;
+            write_en_q <= 1'b0;
+          end else begin
+            read_en_q  <= read_next_en[buffer][bank];
+            write_en_q <= write_next_en[buffer][bank];
+          end
+        end
+
+        always_ff @(posedge clk) begin
+          read_addr_q  <= read_next_addr[buffer][bank];
+          write_addr_q <= write_next_addr[buffer][bank];
+        end
+
+        assign slice_read_en[buffer][bank][slice]    = read_en_q;
+        assign slice_read_addr[buffer][bank][slice]  = read_addr_q;
+        assign slice_write_en[buffer][bank][slice]   = write_en_q;
+        assign slice_write_addr[buffer][bank][slice] = write_addr_q;
+
+        sx_ram_1r1w #(
+            .DEPTH(IBUF_BANK_WORDS),
+            .WIDTH(SLICE_LANES * LLR_W)
+        ) u_ram (
+            .clk    (clk),
+            .rd_en  (read_en_q),
+            .rd_addr(read_addr_q),
+            .rd_data(ram_rd_data[buffer][bank][FIRST+:SLICE_LANES]),
+            .wr_en  (write_en_q),
+            .wr_addr(write_addr_q),
+            .wr_data(ram_wr_data[buffer][bank][FIRST+:SLICE_LANES])
+        );
+      end
     end
   end
 
@@ -483,59 +590,75 @@ module sx_raterec_accum
 
   always_ff @(posedge clk) begin
     if (rd_en) begin
-      q_buffer     <= rd_buffer;
-      q_lower_bank <= p_lower[0];
-      q_written[0] <= word_written(rd_buffer, p_lower);
-      q_written[1] <= word_written(rd_buffer, p_upper);
-      q_lower_zero <= (p_lower == '0);
-      q_upper_zero <= (p_upper == '0);
-      q_shifted    <= p_shifted;
-      q_rotate     <= p_base[WORD_LANE_W-1:0];
-      q_ncb_limit  <= lane_limit(p_map.ncb, p_pos);
-      q_fill_from  <= lane_limit(p_map.fill_start, p_pos);
-      q_fill_to    <= lane_limit(p_map.fill_end, p_pos);
+      q_buffer       <= rd_buffer;
+      q_lower_bank   <= p_lower[0];
+      q_written[0]   <= word_written(rd_buffer, p_lower);
+      q_written[1]   <= word_written(rd_buffer, p_upper);
+      q_lower_zero   <= (p_lower == '0);
+      q_upper_zero   <= (p_upper == '0);
+      q_shifted      <= p_shifted;
+      q_rotate       <= p_base[WORD_LANE_W-1:0];
+      q_ncb_limit    <= lane_limit(p_map.ncb, p_pos);
+      q_fill_from    <= lane_limit(p_map.fill_start, p_pos);
+      q_fill_to      <= lane_limit(p_map.fill_end, p_pos);
+      q_zero_written <= zero_written[rd_buffer];
     end
   end
 
-  // Return combiner reads two cycles later. Unwritten words read as zero, and
-  // so do filler positions and positions past Ncb.
-  always_comb begin
-    if (q_lower_zero) begin
-      q_lower = zero_value[q_buffer];
-    end else if (q_written[0]) begin
-      q_lower = ram_rd_data[q_buffer][q_lower_bank];
-    end else begin
-      q_lower = '0;
-    end
-    if (q_upper_zero) begin
-      q_upper = zero_value[q_buffer];
-    end else if (q_written[1]) begin
-      q_upper = ram_rd_data[q_buffer][!q_lower_bank];
-    end else begin
-      q_upper = '0;
+  // Follow the read to the cycle in which its RAM slices return the words
+  always_ff @(posedge clk) begin
+    if (q_valid) begin
+      r_buffer       <= q_buffer;
+      r_lower_bank   <= q_lower_bank;
+      r_written      <= q_written;
+      r_lower_zero   <= q_lower_zero;
+      r_upper_zero   <= q_upper_zero;
+      r_zero_written <= q_zero_written;
+      r_shifted      <= q_shifted;
+      r_rotate       <= q_rotate;
+      r_ncb_limit    <= q_ncb_limit;
+      r_fill_from    <= q_fill_from;
+      r_fill_to      <= q_fill_to;
     end
   end
-  assign q_window = window_lanes(q_lower, q_upper, q_rotate);
+
+  // Return combiner reads two cycles later, straight from the RAM slices,
+  // because the slices' address registers take the cycle that the output
+  // register took before. Unwritten words read as zero, and so do filler
+  // positions and positions past Ncb.
+  assign r_zero = r_zero_written ? zero_word[r_buffer] : '0;
+
+  always_comb begin
+    if (r_lower_zero) begin
+      r_lower = r_zero;
+    end else if (r_written[0]) begin
+      r_lower = ram_rd_data[r_buffer][r_lower_bank];
+    end else begin
+      r_lower = '0;
+    end
+    if (r_upper_zero) begin
+      r_upper = r_zero;
+    end else if (r_written[1]) begin
+      r_upper = ram_rd_data[r_buffer][!r_lower_bank];
+    end else begin
+      r_upper = '0;
+    end
+  end
+  assign r_window = window_lanes(r_lower, r_upper, r_rotate);
 
   always_comb begin
     for (int lane = 0; lane < WORD_LANES; lane++) begin
-      if (LANE_LIMIT_W'(lane) >= q_ncb_limit) begin
-        q_data[lane] = '0;
-      end else if (LANE_LIMIT_W'(lane) >= q_fill_to) begin
-        q_data[lane] = q_window[lane];
-      end else if (LANE_LIMIT_W'(lane) >= q_fill_from) begin
-        q_data[lane] = '0;
-      end else if (q_shifted) begin
-        q_data[lane] = q_upper[lane];
+      if (LANE_LIMIT_W'(lane) >= r_ncb_limit) begin
+        rd_data[lane] = '0;
+      end else if (LANE_LIMIT_W'(lane) >= r_fill_to) begin
+        rd_data[lane] = r_window[lane];
+      end else if (LANE_LIMIT_W'(lane) >= r_fill_from) begin
+        rd_data[lane] = '0;
+      end else if (r_shifted) begin
+        rd_data[lane] = r_upper[lane];
       end else begin
-        q_data[lane] = q_window[lane];
+        rd_data[lane] = r_window[lane];
       end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (q_valid) begin
-      rd_data <= q_data;
     end
   end
 
