@@ -1607,10 +1607,17 @@ it is (``make synth UNIT=sx_intake_dma_part RTL_F=rtl/sx_ldpc_lookaside.f``).
    * - ``sx_rate_recovery`` (``make synth UNIT=sx_rate_recovery``)
      - 56, each 16 pins: the read and write addresses of the four intake
        buffer RAMs (two macro rows of eight)
-     - not changed
-     - The read address is selected in its own cycle between the combiner's
-       request and the two accumulation ports, so it has no value a cycle
-       ahead to register.
+     - Each RAM is split into two slices of four macro columns, and each
+       slice registers its own enables and addresses a cycle ahead, from
+       the arriving piece, the add stage or the combiner's request. The
+       512 read data flops at the output are removed, so the combiner's
+       read latency stays at two cycles.
+     - none (144 slice registers, checked by name in the netlist). 169,521
+       cells, 13,696 flops, 64 macros, 37,470 µm², worst slack 589.9 ps
+       (``ctx_valid`` to the port ``runs_ready``), register to register
+       1,286.8 ps, on b424b89. Two OpenSTA queries run by hand on the
+       same netlist give 938.4 ps of slack for the read data within the
+       1,200 ps output budget and 1,334.5 ps into a slice address register.
    * - ``sx_harq_combiner`` (``make synth UNIT=sx_harq_combiner``)
      - 14, each 24 pins: the read address of the slot RAM from the combine
        pass and its write address (``{r_slot, id_beat[r_id]}``)
@@ -2299,6 +2306,22 @@ saturating add. A run that crosses the wrap at Ncb' is accumulated in one
 cycle when its part before the wrap starts at rank 64 or above: that part
 goes to the banks and the rest to rank word zero. Any other run that
 reaches the wrap is cut there and takes a second cycle, as before.
+
+Each of the four intake-buffer RAMs (two buffers of two banks) is built
+from two slices of 32 lanes, each four macro columns wide and two macro
+rows deep. Every slice has its own read enable, read address, write enable
+and write address registers, so that no register or gate drives more than
+eight macro pins. The registers are loaded a cycle ahead of the access. An
+accumulation port forms its bank words from the piece as it enters the read
+stage, and the write port takes its words from the add stage. A combiner
+read is issued by the combine pass in the cycle of the request and cannot be
+known earlier, so its address spends a cycle in the slice registers, and the
+read data leaves the rate recovery from the macros through the word window
+and the filler mask without an output register. The read latency therefore
+stays at two cycles, and the combine pass adds the fresh LLRs in the cycle
+in which the macros return them. ``sx_raterec_accum_chk`` asserts that at
+most one of the three requesters reads a RAM in a cycle and that every
+slice holds the access of its stage.
 
 The job setup marks each row start as it writes it, and a run whose row
 start is in place issues before the setup completes, unless it ends a code

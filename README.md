@@ -387,8 +387,11 @@ LLR reader keeps a copy of its buffer pointers for each macro row, and the
 result writer keeps the two half flags of a beat out of its macros, so none
 of these units has such a net (`make synth UNIT=sx_llr_store`, `make synth
 UNIT=sx_intake_dma_part RTL_F=rtl/sx_ldpc_lookaside.f` and the same for
-`sx_out_dma_part`). The rate recovery, the combiner and the array still have
-them (see the known issues).
+`sx_out_dma_part`). The rate recovery splits each intake-buffer RAM into two
+slices of eight macros, each with its own enable and address registers fed a
+cycle ahead, and has none either (`make synth UNIT=sx_rate_recovery` on
+b424b89, worst slack 589.9 ps). The combiner and the array still have them
+(see the known issues).
 
 Layout (`make pnr`, outside CI, stock OpenROAD flow on ASAP7, WC and BC
 corners, 3,000 ps). A unit of more than about 40,000 cells is laid out
@@ -590,10 +593,8 @@ summary:
   placement). That enable is now registered beside each slice of twelve
   Q RAM macro slices, fed a cycle early from the sequencer, and the tops
   have not been synthesized with it.
-- Nets into more than eight macro pins remain in three units (unit runs of
-  `make synth`): the four intake-buffer RAMs of the rate recovery (56 address
-  nets of 16 pins, selected in their own cycle between the combiner and the
-  accumulation), the combiner's slot RAM (14 address nets of 24 pins), and
+- Nets into more than eight macro pins remain in two units (unit runs of
+  `make synth`): the combiner's slot RAM (14 address nets of 24 pins) and
   the array's sign store (14 address nets of 35 pins). The array's Q RAM
   enable and address, 16 nets of 69 pins in that run, are now registered
   per slice of six macro columns; its write enable and address still reach
