@@ -120,8 +120,6 @@ module sx_raterec_accum
 
   // Valid flags and RAM ports
   logic         [IBUF_BUFFERS-1:0][  IBUF_WORDS-1:0]                 written;
-  logic         [IBUF_BUFFERS-1:0][  IBUF_BANKS-1:0]                 ram_rd_en;
-  bank_addr_t   [IBUF_BUFFERS-1:0][  IBUF_BANKS-1:0]                 ram_rd_addr;
   buffer_word_t [IBUF_BUFFERS-1:0][  IBUF_BANKS-1:0]                 ram_rd_data;
   logic         [IBUF_BUFFERS-1:0][  IBUF_BANKS-1:0]                 ram_wr_en;
   bank_addr_t   [IBUF_BUFFERS-1:0][  IBUF_BANKS-1:0]                 ram_wr_addr;
@@ -132,11 +130,14 @@ module sx_raterec_accum
   logic         [IBUF_BUFFERS-1:0][  IBUF_BANKS-1:0]                 write_next_en;
   bank_addr_t   [IBUF_BUFFERS-1:0][  IBUF_BANKS-1:0]                 write_next_addr;
 
-  // Registered enables and addresses of the RAM slices
+  // Registered enables and addresses of the RAM slices. The checker binds to
+  // these names, so nothing in the design reads them.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic         [IBUF_BUFFERS-1:0][  IBUF_BANKS-1:0][RAM_SLICES-1:0] slice_read_en;
   bank_addr_t   [IBUF_BUFFERS-1:0][  IBUF_BANKS-1:0][RAM_SLICES-1:0] slice_read_addr;
   logic         [IBUF_BUFFERS-1:0][  IBUF_BANKS-1:0][RAM_SLICES-1:0] slice_write_en;
   bank_addr_t   [IBUF_BUFFERS-1:0][  IBUF_BANKS-1:0][RAM_SLICES-1:0] slice_write_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Combiner read
   rank_map_t                                                         p_map;
