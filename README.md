@@ -388,8 +388,11 @@ combiner's soft-buffer DMA registers the slot RAM's enables and addresses
 beside each row of eight macros, so none of these units has such a net
 (`make synth UNIT=sx_llr_store`, `make synth UNIT=sx_intake_dma_part
 RTL_F=rtl/sx_ldpc_lookaside.f` and the same for `sx_out_dma_part`, `make
-synth UNIT=sx_harq_combiner`). The rate recovery and the array still have
-them (see the known issues).
+synth UNIT=sx_harq_combiner`). The rate recovery splits each intake-buffer
+RAM into two slices of eight macros, each with its own enable and address
+registers fed a cycle ahead, and has none either (`make synth
+UNIT=sx_rate_recovery` on b424b89, worst slack 589.9 ps). The array still
+has them (see the known issues).
 
 Layout (`make pnr`, outside CI, stock OpenROAD flow on ASAP7, WC and BC
 corners, 3,000 ps). A unit of more than about 40,000 cells is laid out
@@ -589,10 +592,8 @@ summary:
   placement). That enable is now registered beside each slice of twelve
   Q RAM macro slices, fed a cycle early from the sequencer, and the tops
   have not been synthesized with it.
-- Nets into more than eight macro pins remain in two units (unit runs of
-  `make synth`): the four intake-buffer RAMs of the rate recovery (56 address
-  nets of 16 pins, selected in their own cycle between the combiner and the
-  accumulation) and the array's sign store (14 address nets of 35 pins). The array's Q RAM
+- Nets into more than eight macro pins remain in one unit (unit runs of
+  `make synth`): the array's sign store (14 address nets of 35 pins). The array's Q RAM
   enable and address, 16 nets of 69 pins in that run, are now registered
   per slice of six macro columns; its write enable and address still reach
   every macro from one register each. The new early read enable
