@@ -32,10 +32,12 @@ interface sx_np_if
   logic [      DEG_W-1:0] p1_next_index;
   logic [            1:0] p1_next_slot;
 
-  // Phase 1 two cycles ahead, for the check-store address registers
+  // Phase 1 two cycles ahead, for the check-store and sign-store address
+  // registers
   logic                   p1_early_valid;
   logic                   p1_early_first;
   logic [        ROW_W:0] p1_early_row;
+  logic [       EDGE_W:0] p1_early_edge;
   logic                   p1_early_iter0;
 
   // Phase 2, in write order
@@ -83,6 +85,7 @@ interface sx_np_if
       output p1_early_valid,
       output p1_early_first,
       output p1_early_row,
+      output p1_early_edge,
       output p1_early_iter0,
       output p2_valid,
       output p2_slot,
@@ -122,6 +125,7 @@ interface sx_np_if
       input p1_early_valid,
       input p1_early_first,
       input p1_early_row,
+      input p1_early_edge,
       input p1_early_iter0,
       input p2_valid,
       input p2_slot,

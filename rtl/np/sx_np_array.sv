@@ -18,7 +18,7 @@ module sx_np_array
   localparam int CHECK_W = $bits(check_t);
   localparam int SIGN_DEPTH = 2 * sx_bg_tables_pkg::EDGES_MAX;
   localparam int EDGE_ADDR_W = EDGE_W + 1;
-  localparam int Q_WIDTH = LANES * WORD_W + EDGE_ADDR_W;
+  localparam int Q_WIDTH = LANES * WORD_W;
   localparam int LANE_BITS = $clog2(GROUP_LANES);
   localparam int TEST_DELAY = SHIFT_STAGES;
   localparam int OFFSET_LOW = SHIFT_W - OFFSET_W;
@@ -28,6 +28,8 @@ module sx_np_array
   localparam int EXTRA_W = CHECK_W + 1;
   localparam int QRAM_SLICE_W = 384;
   localparam int QRAM_SLICES = (Q_WIDTH + QRAM_SLICE_W - 1) / QRAM_SLICE_W;
+  localparam int SIGN_SLICE_W = 64;
+  localparam int SIGN_SLICES = (LANES + SIGN_SLICE_W - 1) / SIGN_SLICE_W;
   localparam logic [QRAM_ADDR_W-1:0] TEST_QADDR = '0;
 
   // Lane mask
@@ -47,7 +49,7 @@ module sx_np_array
   logic      [      TEST_DELAY-1:0][ GROUP_W-1:0] group_delay_q;
   logic      [      TEST_DELAY-1:0][OFFSET_W-1:0] offset_delay_q;
   np_test_t  [      TEST_DELAY-1:0]               control_delay_q;
-  logic                                           test_column_q;
+  logic                                           test_column_next;
   logic                                           test_ram_read_next;
   flight_t                                        next_parity_slot;
   logic                                           test_beat;
@@ -87,14 +89,13 @@ module sx_np_array
   flight_t                                        a_slot;
   result_e                                        a_result;
   logic                                           check_read;
-  logic                                           sign_read;
+  logic                                           sign_read_next;
 
   // Update stage
   logic                                           column_normal_q;
   flight_t                                        column_slot_q;
   logic      [     QRAM_ADDR_W-1:0]               column_qaddr_q;
   logic      [     EDGE_ADDR_W-1:0]               column_edge_q;
-  logic      [     EDGE_ADDR_W-1:0]               last_edge_q;
   logic      [    CHECK_ADDR_W-1:0]               row_q                 [LAYERS_IN_FLIGHT];
 
   // Write stages
@@ -107,8 +108,11 @@ module sx_np_array
   logic                                           write_last_q;
   flight_t                                        write_slot_q;
   logic      [     BANK_ADDR_W-1:0]               write_addr_q;
-  q_source_e                                      write_source_q;
-  logic      [     EDGE_ADDR_W-1:0]               write_edge;
+  logic      [     EDGE_ADDR_W-1:0]               ram_edge;
+  logic      [     EDGE_ADDR_W-1:0]               write_edge_next;
+  logic                                           edge_forward_q;
+  logic      [     EDGE_ADDR_W-1:0]               edge_forward_value_q;
+  logic                                           sign_write_next;
   logic                                           out_q;
   logic                                           out_first_q;
   logic                                           out_last_q;
@@ -325,8 +329,8 @@ module sx_np_array
 
   // Read the old check state for a layer's first column, and each edge's sign,
   // a cycle ahead so that both reach the lanes with the column
-  assign check_read = np.p1_next_valid && np.p1_next_first && !np.p1_next_iter0;
-  assign sign_read  = np.p1_next_valid && !np.p1_next_iter0;
+  assign check_read     = np.p1_next_valid && np.p1_next_first && !np.p1_next_iter0;
+  assign sign_read_next = np.p1_early_valid && !np.p1_early_iter0;
 
   always_ff @(posedge clk) begin
     if (np.p1_valid && np.p1_first) begin
@@ -347,7 +351,6 @@ module sx_np_array
     column_slot_q  <= a_slot;
     column_qaddr_q <= np.p1_qaddr;
     column_edge_q  <= np.p1_edge;
-    last_edge_q    <= column_edge_q;
   end
 
   // Find each phase 2 operation's Q: in the RAM, in the column written in
@@ -388,25 +391,55 @@ module sx_np_array
   end
 
   always_ff @(posedge clk) begin
-    write_first_q  <= np.p2_first;
-    write_last_q   <= np.p2_last;
-    write_slot_q   <= np.p2_slot;
-    write_addr_q   <= np.p2_addr;
-    write_keep_q   <= np.p2_read_only;
-    write_source_q <= c_source;
-    out_first_q    <= write_first_q;
-    out_last_q     <= write_last_q;
-    out_slot_q     <= write_slot_q;
+    write_first_q <= np.p2_first;
+    write_last_q  <= np.p2_last;
+    write_slot_q  <= np.p2_slot;
+    write_addr_q  <= np.p2_addr;
+    write_keep_q  <= np.p2_read_only;
+    out_first_q   <= write_first_q;
+    out_last_q    <= write_last_q;
+    out_slot_q    <= write_slot_q;
   end
 
-  // Take the edge of the entry for the sign store
+  // Keep each Q RAM entry's edge in flops beside the Q RAM, read a cycle
+  // ahead of the Q RAM, so that the sign-store write address can be
+  // registered beside its macros. The Q RAM read of the next cycle sees the
+  // column written in this cycle, so that write is forwarded.
+  sx_ram_1r1w #(
+      .DEPTH(QRAM_DEPTH),
+      .WIDTH(EDGE_ADDR_W)
+  ) u_edge_ram (
+      .clk    (clk),
+      .rd_en  (np.p2_next_valid),
+      .rd_addr(np.p2_next_qaddr),
+      .rd_data(ram_edge),
+      .wr_en  (column_normal_q),
+      .wr_addr(column_qaddr_q),
+      .wr_data(column_edge_q)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      edge_forward_q <= 1'b0;
+    end else begin
+      edge_forward_q <= column_normal_q && column_qaddr_q == np.p2_next_qaddr;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    edge_forward_value_q <= column_edge_q;
+  end
+
+  // Take the edge of the entry for the sign store, a cycle ahead of the write
   always_comb begin
-    case (write_source_q)
-      Q_NOW:   write_edge = column_edge_q;
-      Q_LAST:  write_edge = last_edge_q;
-      default: write_edge = q_rd_data[Q_WIDTH-1-:EDGE_ADDR_W];
+    case (c_source)
+      Q_NOW:   write_edge_next = np.p1_edge;
+      Q_LAST:  write_edge_next = column_edge_q;
+      default: write_edge_next = edge_forward_q ? edge_forward_value_q : ram_edge;
     endcase
   end
+
+  assign sign_write_next = np.p2_valid && !np.p2_read_only;
 
   // Reduce the layer's parity as its last write issues
   always_ff @(posedge clk) begin
@@ -521,54 +554,81 @@ module sx_np_array
   assign check_wr_bits = check_wr_data;
   assign check_rd_data = check_rd_bits;
 
-  // Sign store
-  sx_ram_1r1w #(
-      .DEPTH(SIGN_DEPTH),
-      .WIDTH(LANES)
-  ) u_sign_store (
-      .clk    (clk),
-      .rd_en  (sign_read),
-      .rd_addr(np.p1_next_edge),
-      .rd_data(sign_rd_data),
-      .wr_en  (write_q && !write_keep_q),
-      .wr_addr(write_edge),
-      .wr_data(sign_wr_data)
-  );
+  // Sign store, in slices of one macro column. Each slice registers its own
+  // enables and addresses a cycle ahead, so that no register drives more than
+  // five macros.
+  for (genvar c = 0; c < SIGN_SLICES; c++) begin : g_sign
+    localparam int FIRST = c * SIGN_SLICE_W;
+    localparam int SLICE_W = (LANES - FIRST < SIGN_SLICE_W) ? LANES - FIRST : SIGN_SLICE_W;
+
+    (* keep *)logic                   read_en_q;
+    (* keep *)logic [EDGE_ADDR_W-1:0] read_edge_q;
+    (* keep *)logic                   write_en_q;
+    (* keep *)logic [EDGE_ADDR_W-1:0] write_edge_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        read_en_q  <= 1'b0;
+        write_en_q <= 1'b0;
+      end else begin
+        read_en_q  <= sign_read_next;
+        write_en_q <= sign_write_next;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      read_edge_q  <= np.p1_early_edge;
+      write_edge_q <= write_edge_next;
+    end
+
+    sx_ram_1r1w #(
+        .DEPTH(SIGN_DEPTH),
+        .WIDTH(SLICE_W)
+    ) u_sign_store (
+        .clk    (clk),
+        .rd_en  (read_en_q),
+        .rd_addr(read_edge_q),
+        .rd_data(sign_rd_data[FIRST+:SLICE_W]),
+        .wr_en  (write_en_q),
+        .wr_addr(write_edge_q),
+        .wr_data(sign_wr_data[FIRST+:SLICE_W])
+    );
+  end
 
   // Write a group test column's Q to a fixed entry in its update stage, and
   // read it back for a test write that takes its Q from the RAM
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      test_column_q <= 1'b0;
-    end else begin
-      test_column_q <= test_beat && (test_op == NP_FIRST || test_op == NP_NEXT);
-    end
-  end
+  assign test_column_next = test_beat && (test_op == NP_FIRST || test_op == NP_NEXT);
 
   // Find the test read a cycle ahead, from the beat a stage before the lanes
   assign test_ram_read_next = early_beat && early_op == NP_WRITE &&
       control_delay_q[TEST_DELAY-2].source == Q_RAM;
 
   // Q RAM, one entry per edge in flight, in slices of six macro columns.
-  // Each slice registers its own read enable and address from the phase 2
-  // operation a cycle ahead, so that no gate drives the enable of every macro.
+  // Each slice registers its own enables and addresses a cycle ahead, the
+  // read from the phase 2 operation and the write from the arriving column,
+  // so that no gate drives an enable or address of every macro.
   for (genvar c = 0; c < QRAM_SLICES; c++) begin : g_q_ram
     localparam int FIRST = c * QRAM_SLICE_W;
     localparam int SLICE_W = (Q_WIDTH - FIRST < QRAM_SLICE_W) ? Q_WIDTH - FIRST : QRAM_SLICE_W;
 
     (* keep *)logic                   read_en_q;
     (* keep *)logic [QRAM_ADDR_W-1:0] read_addr_q;
+    (* keep *)logic                   write_en_q;
+    (* keep *)logic [QRAM_ADDR_W-1:0] write_entry_q;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        read_en_q <= 1'b0;
+        read_en_q  <= 1'b0;
+        write_en_q <= 1'b0;
       end else begin
-        read_en_q <= np.p2_next_valid || test_ram_read_next;
+        read_en_q  <= np.p2_next_valid || test_ram_read_next;
+        write_en_q <= np.p1_valid || test_column_next;
       end
     end
 
     always_ff @(posedge clk) begin
-      read_addr_q <= test_ram_read_next ? TEST_QADDR : np.p2_next_qaddr;
+      read_addr_q   <= test_ram_read_next ? TEST_QADDR : np.p2_next_qaddr;
+      write_entry_q <= test_column_next ? TEST_QADDR : np.p1_qaddr;
     end
 
     sx_ram_1r1w #(
@@ -579,8 +639,8 @@ module sx_np_array
         .rd_en  (read_en_q),
         .rd_addr(read_addr_q),
         .rd_data(q_rd_data[FIRST+:SLICE_W]),
-        .wr_en  (column_normal_q || test_column_q),
-        .wr_addr(test_column_q ? TEST_QADDR : column_qaddr_q),
+        .wr_en  (write_en_q),
+        .wr_addr(write_entry_q),
         .wr_data(q_wr_data[FIRST+:SLICE_W])
     );
   end
@@ -611,7 +671,6 @@ module sx_np_array
     for (int p = 0; p < LANES; p++) begin
       q_wr_data[p*WORD_W+:WORD_W] = lane_q_word[p];
     end
-    q_wr_data[Q_WIDTH-1-:EDGE_ADDR_W] = column_edge_q;
   end
 
   // Groups

@@ -43,15 +43,21 @@ module sx_np_array_chk
     input logic                   sign_write,
     input logic [       EDGE_W:0] sign_read_edge,
     input logic [       EDGE_W:0] sign_write_edge,
+    input logic                   sign_read_now,
+    input logic [       EDGE_W:0] sign_read_edge_now,
+    input logic                   sign_write_now,
     input logic                   column_normal,
     input logic                   store_write,
-    input logic                   test_column,
+    input logic                   test_column_next,
     input logic                   test_ram_read,
     input logic                   p2_next_valid,
     input logic [QRAM_ADDR_W-1:0] p2_qaddr,
     input logic [QRAM_ADDR_W-1:0] p2_next_qaddr,
     input logic                   qram_read_en,
     input logic [QRAM_ADDR_W-1:0] qram_read_addr,
+    input logic [QRAM_ADDR_W-1:0] column_qaddr,
+    input logic                   qram_write_en,
+    input logic [QRAM_ADDR_W-1:0] qram_write_addr,
     input logic                   test_store_read,
     input logic                   test_store_write
 );
@@ -69,6 +75,7 @@ module sx_np_array_chk
   logic [FLIGHTS-1:0] read_done_q;
   logic               iter0_q;
   logic               block_start;
+  logic               test_column;
 
   // A code block that ends on a zero syndrome abandons the speculative layers
   // of the next iteration after their reads. The first read of iteration 0
@@ -80,6 +87,15 @@ module sx_np_array_chk
       iter0_q <= 1'b1;
     end else if (p1_valid) begin
       iter0_q <= p1_iter0;
+    end
+  end
+
+  // Track the group test's column write, a cycle after its beat
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      test_column <= 1'b0;
+    end else begin
+      test_column <= test_column_next;
     end
   end
 
@@ -275,6 +291,21 @@ module sx_np_array_chk
       qram_read_en == (p2_valid || test_ram_read) &&
       (!qram_read_en || qram_read_addr == (test_ram_read ? QRAM_ADDR_W'(0) : p2_qaddr)));
 
+  // Every slice's registered write equals the column write of its cycle
+  a_qram_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      qram_write_en == (column_normal || test_column) &&
+      (!qram_write_en || qram_write_addr == (test_column ? QRAM_ADDR_W'(0) : column_qaddr)));
+
+  // The sign store registers its reads from phase 1 two cycles ahead, so
+  // every read that a column needs must be in the registers a cycle later
+  a_sign_read_registered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sign_read_now |-> sign_read && sign_read_edge == sign_read_edge_now);
+
+  a_sign_write_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) sign_write == sign_write_now);
+
 endmodule
 
 bind sx_np_array sx_np_array_chk u_sx_np_array_chk (
@@ -322,19 +353,25 @@ bind sx_np_array sx_np_array_chk u_sx_np_array_chk (
     .test_hold(test_hold),
     .check_row(np.p1_next_row),
     .store_row(row_q[write_slot_q]),
-    .sign_read(sign_read),
-    .sign_write(write_q && !write_keep_q),
-    .sign_read_edge(np.p1_next_edge),
-    .sign_write_edge(write_edge),
+    .sign_read(g_sign[0].read_en_q),
+    .sign_write(g_sign[0].write_en_q),
+    .sign_read_edge(g_sign[0].read_edge_q),
+    .sign_write_edge(g_sign[0].write_edge_q),
+    .sign_read_now(np.p1_next_valid && !np.p1_next_iter0),
+    .sign_read_edge_now(np.p1_next_edge),
+    .sign_write_now(write_q && !write_keep_q),
     .column_normal(column_normal_q),
     .store_write(store_pending_q || (store_request && !check_read)),
-    .test_column(test_column_q),
+    .test_column_next(test_column_next),
     .test_ram_read(test_write && control_delay_q[TEST_DELAY-1].source == Q_RAM),
     .p2_next_valid(np.p2_next_valid),
     .p2_qaddr(np.p2_qaddr),
     .p2_next_qaddr(np.p2_next_qaddr),
     .qram_read_en(g_q_ram[QRAM_SLICES-1].read_en_q),
     .qram_read_addr(g_q_ram[QRAM_SLICES-1].read_addr_q),
+    .column_qaddr(column_qaddr_q),
+    .qram_write_en(g_q_ram[QRAM_SLICES-1].write_en_q),
+    .qram_write_addr(g_q_ram[QRAM_SLICES-1].write_entry_q),
     .test_store_read(valid_delay_q[1] && op_delay_q[1] == NP_NEXT &&
         control_delay_q[1].source == Q_RAM),
     .test_store_write(test_beat && test_op == NP_PASS && control_delay_q[2].source == Q_RAM)

@@ -24,6 +24,7 @@ module sx_np_top
     input  logic                                          p1_early_valid,
     input  logic                                          p1_early_first,
     input  logic        [           ROW_W:0]              p1_early_row,
+    input  logic        [          EDGE_W:0]              p1_early_edge,
     input  logic                                          p1_early_iter0,
     input  logic                                          p2_valid,
     input  logic        [               1:0]              p2_slot,
@@ -90,6 +91,7 @@ module sx_np_top
   assign np_if.p1_early_valid          = p1_early_valid;
   assign np_if.p1_early_first          = p1_early_first;
   assign np_if.p1_early_row            = p1_early_row;
+  assign np_if.p1_early_edge           = p1_early_edge;
   assign np_if.p1_early_iter0          = p1_early_iter0;
   assign np_if.p2_valid                = p2_valid;
   assign np_if.p2_slot                 = p2_slot;

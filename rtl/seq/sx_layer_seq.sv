@@ -432,6 +432,7 @@ module sx_layer_seq
       .p1_early_valid     (np.p1_early_valid),
       .p1_early_first     (np.p1_early_first),
       .p1_early_row       (np.p1_early_row),
+      .p1_early_edge      (np.p1_early_edge),
       .p1_early_iter0     (np.p1_early_iter0),
       .layer_valid        (write_layer_valid),
       .layer              (write_layer),

@@ -50,6 +50,7 @@ module sx_seq_issue
     output logic                               p1_early_valid,
     output logic                               p1_early_first,
     output logic             [        ROW_W:0] p1_early_row,
+    output logic             [       EDGE_W:0] p1_early_edge,
     output logic                               p1_early_iter0,
     // Layer handed to the write side at its first read
     output logic                               layer_valid,
@@ -256,6 +257,7 @@ module sx_seq_issue
   assign p1_early_valid      = delay_valid[P1_DELAY-2] && run && !run_end;
   assign p1_early_first      = delay_op[P1_DELAY-2].first;
   assign p1_early_row        = delay_op[P1_DELAY-2].row;
+  assign p1_early_edge       = delay_op[P1_DELAY-2].edge_index;
   assign p1_early_iter0      = delay_op[P1_DELAY-2].iter0;
 
   // Mark the first read of each pass over the layers

@@ -38,6 +38,7 @@ module sx_seq_top
     output logic                                          np_p1_early_valid,
     output logic                                          np_p1_early_first,
     output logic        [           ROW_W:0]              np_p1_early_row,
+    output logic        [          EDGE_W:0]              np_p1_early_edge,
     output logic                                          np_p1_early_iter0,
     output logic                                          np_p2_valid,
     output logic        [               1:0]              np_p2_slot,
@@ -117,6 +118,7 @@ module sx_seq_top
   assign np_p1_early_valid             = np_if.p1_early_valid;
   assign np_p1_early_first             = np_if.p1_early_first;
   assign np_p1_early_row               = np_if.p1_early_row;
+  assign np_p1_early_edge              = np_if.p1_early_edge;
   assign np_p1_early_iter0             = np_if.p1_early_iter0;
   assign np_p2_valid                   = np_if.p2_valid;
   assign np_p2_slot                    = np_if.p2_slot;

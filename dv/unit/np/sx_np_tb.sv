@@ -194,6 +194,7 @@ module sx_np_tb;
   assign np_if.p1_early_valid = rst_n && (now + 1 < cycles) && following.p1_valid;
   assign np_if.p1_early_first = following.p1_first;
   assign np_if.p1_early_row = following.p1_row;
+  assign np_if.p1_early_edge = following.p1_edge;
   assign np_if.p1_early_iter0 = following.p1_iter0;
 
   // Play the schedule, keep the bank, and compare every write, layer and response
