@@ -1148,6 +1148,47 @@ equals the read of its cycle (``a_p2_next_valid``, ``a_p2_next_qaddr``,
 ``a_qram_read``). The macro count is unchanged. The full core has not been
 synthesized since this change.
 
+The Q RAM write enable and entry address (``column_normal_q ||
+test_column_q``, and the test entry or ``column_qaddr_q``) also reached all
+69 macros from one gate each. Each slice now registers its own write enable
+and entry address a cycle ahead, from the arriving column (``np.p1_valid``
+and ``np.p1_qaddr``) and from the group-test column beat. The sign store is
+split into seven slices of one macro column (64 lanes, the last one 16), of
+five macros each, and each slice registers its own read and write enables
+and edge addresses. The read is formed from the sequencer's phase 1 fields
+two cycles ahead, which now carry the edge as well (``p1_early_edge`` of
+``sx_np_if``). The write address used to come from the Q RAM word, which
+held the edge of its entry, so it had no value a cycle ahead. The edges now
+sit in a flop RAM of 64 entries of their own (``u_edge_ram``), read with the
+phase 2 fields a cycle ahead, and a column written in that cycle is
+forwarded, because the Q RAM read of the next cycle would see it. The Q RAM
+word is now 4,400 bits (the last slice 176) and keeps 69 macros.
+``sx_np_array_chk`` asserts that every registered Q RAM write equals the
+column write of its cycle (``a_qram_write``), that every sign read a column
+needs is in the registers with its edge (``a_sign_read_registered``) and
+that the registered sign write is the write of its cycle
+(``a_sign_write_registered``). No read or write of either RAM changes its
+cycle.
+
+The early read enable makes a path of one cycle from the array's layer
+report registers (``done_q``, ``done_parity_q`` and ``done_changed_q``)
+through the sequencer's iteration release and write issue (``go``) back into
+the twelve read enable registers. Because ``sx_np_top`` does not hold the
+sequencer, it was timed in the inline top with every other unit left out as
+a black box (``make synth UNIT=sx_ldpc_inline SYN_BLACKBOX="sx_job_front
+sx_llr_intake sx_rate_recovery sx_harq_combiner sx_llr_store
+sx_shift_network sx_crc_output sx_online_test"``, 773,482 cells, 162 macros,
+no net into more than eight macro pins, Yosys 348 s, OpenSTA 132 s at
+2.9 GB). A report of OpenSTA on that netlist, through each of the three
+done outputs of the array into the read enable registers, gives an arrival
+of 488.6 ps and 2,481.5 ps of slack from ``done_q`` (445.4 ps from
+``done_parity_q``). The worst path into those registers starts at the
+sequencer's done queue and arrives at 586.4 ps (slack 2,383.7 ps). The path
+is far from the clock, so it is left unregistered. The worst path into the
+sign store registers arrives at 582.0 ps (from the sequencer's ``p2_index``
+to a write edge register) and into the Q RAM write registers at 250.1 ps
+(from ``test_beat``). These figures are before placement.
+
 The first hierarchical run of the full core (``make synth UNIT=sx_ldpc_inline``,
 on main of 2026-12-20 before the store, array and sequencer timing changes)
 mapped 96 unique modules for 1,454 instances. Its units, timed in the
@@ -1622,16 +1663,18 @@ it is (``make synth UNIT=sx_intake_dma_part RTL_F=rtl/sx_ldpc_lookaside.f``).
        each 69 pins), the write address of the sign store
        (``write_edge``, 7 nets, each 35 pins) and its read address
        (``np.p1_next_edge``, 7 nets, each 35 pins)
-     - After this run, the Q RAM read enable and address are registered
-       per slice of six macro columns from the sequencer's phase-2
-       operation a cycle ahead. The Q RAM write enable and address and the
-       sign store addresses are not changed, and the array has not been
-       synthesized since.
-     - The check store passes (no register drives more than six macros).
-       The array run gives 669,838 cells, 51,286 flops, 162 macros,
-       198,155 µm² and a worst slack of -525.5 ps, from the port
-       ``p2_valid`` to the Q RAM read enable within the 1,200 ps input
-       delay (register to register 501.6 ps).
+     - The Q RAM read and write enables and addresses are registered per
+       slice of six macro columns a cycle ahead. The sign store is split
+       into seven slices of one macro column, each with its own enable and
+       edge registers, and keeps the edges for its write address in flops
+       of its own (see the Q RAM paragraphs above).
+     - none. 709,747 cells, 52,274 flops, 162 macros, 202,509 µm², worst
+       slack 986.2 ps from the port ``lanes_data[0]`` to a lane's
+       magnitude register within the 1,200 ps input delay, register to
+       register 1,541.1 ps (Yosys 107 s, OpenSTA 161 s at 2.7 GB). The run
+       before the change gave 669,838 cells, 51,286 flops, 198,155 µm²
+       and -525.5 ps, from the port ``p2_valid`` to the Q RAM read enable
+       (register to register 501.6 ps), on older RTL of the array.
    * - ``sx_job_front`` (``make synth UNIT=sx_job_front``)
      - none
      -

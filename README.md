@@ -327,7 +327,7 @@ paths that cross unit boundaries are timed too. Both tops were synthesized
 on fa0d56a, and both again on 9e349be, which adds the registered
 store, LLR reader and result writer macro addresses and the kept leg-mode
 flops. Neither run has the RTL of this README: the array's registered Q RAM
-read enable and store step, the per-position shifter slices, the layer-order
+and sign store enables and store step, the per-position shifter slices, the layer-order
 choice and the packet report of the intake came later and have not been
 synthesized. Every run meets the clock with no failing endpoint:
 
@@ -341,8 +341,8 @@ synthesized. Every run meets the clock with no failing endpoint:
 The worst register-to-register path of both tops on fa0d56a, and of the
 inline top on 9e349be, runs from the array's group-test beat register (`test_beat`) to the read enable of the Q RAM
 macros, which one gate drove to all 69 macros on fa0d56a. Each of the
-twelve slices of the Q RAM now registers its own read enable and address,
-fed a cycle early; the tops have not been synthesized since. The worst path of the
+twelve slices of the Q RAM now registers its own read and write enables
+and addresses, fed a cycle early; the tops have not been synthesized since. The worst path of the
 lookaside top runs from `apb_paddr[0]` through the ring registers' address
 decode and the core's register decode to `apb_pslverr`, port to port within
 the 1,200 ps input and output budgets of `syn/constraint.sdc`. The inline
@@ -377,8 +377,9 @@ shift network's load decode, timed again with `SYN_TIMING_ONLY=1`, gives
 1,780,632 cells and the same 493.1 ps. The check-store enable and address
 of the node-processor array are registered beside each slice of three macro
 columns, formed a cycle early from phase-1 fields that the sequencer gives
-two cycles ahead, and each group registers its column index and slot; the Q
-RAM read enable is not yet registered that way.
+two cycles ahead, and each group registers its column index and slot. The Q
+RAM and the sign store now register their enables and addresses per slice of
+macros in the same way (see the macro fan-out paragraph below).
 
 Every synthesis run lists the drivers of more than eight macro input pins
 (`macro_fanout.rpt`). The store now splits each macro group into parts of at
@@ -387,8 +388,19 @@ LLR reader keeps a copy of its buffer pointers for each macro row, and the
 result writer keeps the two half flags of a beat out of its macros, so none
 of these units has such a net (`make synth UNIT=sx_llr_store`, `make synth
 UNIT=sx_intake_dma_part RTL_F=rtl/sx_ldpc_lookaside.f` and the same for
-`sx_out_dma_part`). The rate recovery, the combiner and the array still have
-them (see the known issues).
+`sx_out_dma_part`). The node-processor array has none either (`make synth
+UNIT=sx_np_top`, 709,747 cells, worst slack 986.2 ps, register to register
+1,541.1 ps): each of the twelve Q RAM slices registers its read and write
+enables and addresses a cycle ahead, and the sign store is split into seven
+slices of five macros, each with its own enable and edge registers fed from
+the sequencer's phase 1 edge two cycles ahead and from a flop copy of the Q
+RAM entries' edges. The early Q RAM read enable forms a one-cycle path from
+the array's layer report through the sequencer into the twelve read enable
+registers, which arrives at 586.4 ps at worst (2,383.7 ps of slack) in the
+inline top with the other units left out as black boxes (`make synth
+UNIT=sx_ldpc_inline SYN_BLACKBOX=...`, the list in `doc/implementation.rst`).
+The rate recovery and the combiner still have such nets (see the known
+issues).
 
 Layout (`make pnr`, outside CI, stock OpenROAD flow on ASAP7, WC and BC
 corners, 3,000 ps). A unit of more than about 40,000 cells is laid out
@@ -587,20 +599,18 @@ summary:
   to port) has 19.9 ps of margin within the port budgets, and the worst
   register-to-register path of both tops (493.1 ps) drove the read enable
   of all 69 Q RAM macros from one gate (`make synth` on fa0d56a, before
-  placement). That enable is now registered beside each slice of twelve
-  Q RAM macro slices, fed a cycle early from the sequencer, and the tops
-  have not been synthesized with it.
-- Nets into more than eight macro pins remain in three units (unit runs of
+  placement). That enable is now registered beside each of the twelve
+  Q RAM macro slices, fed a cycle early from the sequencer, and the full
+  tops have not been synthesized with it. The path from the array's done
+  registers through the sequencer into those enable registers has
+  2,383.7 ps of slack before placement in the inline top with the other
+  units left out as black boxes.
+- Nets into more than eight macro pins remain in two units (unit runs of
   `make synth`): the four intake-buffer RAMs of the rate recovery (56 address
   nets of 16 pins, selected in their own cycle between the combiner and the
-  accumulation), the combiner's slot RAM (14 address nets of 24 pins), and
-  the array's sign store (14 address nets of 35 pins). The array's Q RAM
-  enable and address, 16 nets of 69 pins in that run, are now registered
-  per slice of six macro columns; its write enable and address still reach
-  every macro from one register each. The new early read enable
-  (`p2_next_valid`) forms a path from the array's done registers through
-  the sequencer back into the twelve Q RAM enable registers in one cycle,
-  which no synthesis has timed yet.
+  accumulation) and the combiner's slot RAM (14 address nets of 24 pins).
+  The array has none since its Q RAM and sign store register their enables
+  and addresses per slice (`make synth UNIT=sx_np_top`).
 - Every first-stage select and load of the shift network leaves a register
   of its own group in both modes, and the sweep engine gives the group
   test's steering fields a cycle ahead from registers. The lane keeps 123
