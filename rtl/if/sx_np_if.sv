@@ -22,12 +22,12 @@ interface sx_np_if
   // Phase 1 a cycle ahead, for the check-store and sign-store reads
   logic                   p1_next_valid;
   logic                   p1_next_first;
-  // The check store takes the row two cycles ahead, and the array's checker
-  // reads it here
+  // The check store and the sign store take the row and edge two cycles
+  // ahead, and the array's checker reads them here
   /* verilator lint_off UNUSEDSIGNAL */
   logic [        ROW_W:0] p1_next_row;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [       EDGE_W:0] p1_next_edge;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                   p1_next_iter0;
   logic [      DEG_W-1:0] p1_next_index;
   logic [            1:0] p1_next_slot;
