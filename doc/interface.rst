@@ -673,7 +673,11 @@ sent. Epochs commit in order.
 A failing sweep marks the failing group failed and aborts every uncommitted
 epoch. No job starts until the abort completes. Every job still queued is
 cancelled: it completes with no decode and outcome 2, its packet is drained,
-and its result is sent after the abort message. Jobs already started run to the end, and their results go out tagged
+and its result is sent after the abort message. Once every earlier packet has
+been taken, the block takes the whole packet of a cancelled or rejected job
+even while no result or message can leave, for example while
+``m_res_tready`` is held low or, in the lookaside variant, while the
+completion ring is full. Jobs already started run to the end, and their results go out tagged
 with their aborted epochs. When every soft-buffer write has a response and the
 array is idle, the pending halves of the aborted epochs are dropped without a
 flip, the repair map is updated, an abort message follows the last aborted

@@ -427,6 +427,29 @@ testbench must retry a push refused because the queue is full.
        still had its packet on ``s_llr``, and the ``held_sink`` run holds the
        result stream for 4,000 cycles from the last push, so that the sweep
        fails and the abort waits while the MAC takes no result.
+   * - ``abort_held``
+     - For ``make test-top-long``: 12 jobs at Zc 36 with EPOCH_JOBS 1. Job 0 decodes in epoch 0, job 1 is
+       its retransmission and waits at the head of the queue, and jobs 2 to
+       11 have packets of 300 beats. A lane fault on group 5 aborts epoch 0
+       and cancels jobs 1 to 11. The ``held_drain`` run holds the result
+       stream from the first push until the packet of job 11 has been taken,
+       so the cancelled packets are drained while no result or message can
+       leave.
+   * - ``reject_held``
+     - A decoded job, 12 jobs rejected for QM with packets of one beat, a job
+       rejected for QM with a packet of 1,500 beats, and a decoded job. The
+       ``held_drain`` run holds the result stream from the first push until
+       the long packet has been taken whole.
+   * - ``abort_twice``
+     - For ``make test-top-long``: 20 short jobs at Zc 36 with EPOCH_JOBS 1, of which job 1 is the
+       retransmission of job 0 and waits at the head of the queue. A lane
+       fault on group 5 aborts epoch 0 and cancels jobs 1 to 19. The
+       ``second_abort`` run holds the result stream from the abort message,
+       pauses the LLR stream for 12,000 cycles at the first beat of the
+       resubmitted job 0, and forces a fault on group 8 300 cycles later.
+       The next sweep must fail while the cancelled results still wait, and
+       they must leave ahead of the second abort message. This run fails
+       and is listed in ``dv/known_issues.txt``.
 
 The random suites draw every setting per job: base graph, A (so that C
 runs from 1 to 8 in ``random`` and to 40 and 152 in ``random_long``, CRC16
@@ -573,8 +596,13 @@ the specification alone that each thing that job waits for happens:
    and the core takes the beats of the oldest packet: a cancelled or
    rejected job's packet is drained, and a started job's packet goes to the
    decoder, which waits only for the results of earlier jobs to leave the
-   core (item 3). No rule of the specification makes the drain of a packet
-   wait for the core's output, and the argument rests on that.
+   core (item 3). The interface guarantees that the drain of a packet does
+   not wait for the core's output ("Epochs, commit and abort"). The
+   ``reject_held`` runs of ``make test-top`` and ``make test-lookaside-top``
+   and the ``abort_held`` runs of ``make test-top-long`` and ``make
+   test-lookaside-top-long`` hold the result side while such packets stream
+   in (the lookaside runs with a full completion ring and no entry taken),
+   and each packet is taken whole.
 #. The core's output moves. It is held only while eight packets wait for
    their entries. The oldest of them is written by item 1 once its packet has
    passed into the core by item 2, and that packet needs nothing from a later
@@ -599,6 +627,22 @@ model was changed. The ring model ``dv/protocol/sx_la_rings.m`` of
 ``make model`` checks the same at two handles, rings of four and one entries
 and one waiting packet, with up to two failing sweeps, and finds the deadlock
 when the host stops taking entries (``doc/protocol_model.rst``).
+
+A cancelled result that has not left the core when a later sweep fails is
+sent ahead of the later abort message ("Epochs, commit and abort" in
+``doc/interface.rst``). The ring model deadlocked when it held such a result
+back for the later message. ``abort_twice/window`` of ``make
+test-lookaside-top-long`` places the later failing sweep in that window. The
+host takes no completion entry after the first ABORT_ACK, and the second
+sweep fails at cycle 8,095 while 17 results of jobs cancelled by the first
+abort have no entry. At most eight packets wait for their entries outside the
+core, so at least one of those results was still in the core. The host
+checks at every abort entry that each job cancelled by an earlier abort has
+had its result entry, and every job then decodes to the model's result. The
+inline run of the same case (``abort_twice/second_abort`` of ``make
+test-top-long``) does not reach the window, because the inline block ran no
+sweep while its result stream was held after the first abort. It is listed
+in ``dv/known_issues.txt``.
 
 Formal proofs
 -------------

@@ -240,7 +240,9 @@ separately against the push, because a resubmitted job gets a new handle. The
 tag must name the job. The first difference fails the run with the job, the
 beat, and the masked expected and received values.
 
-On an abort message the MAC stops pushing, lets a push in progress finish,
+On an abort message the MAC first checks that no job cancelled by an earlier
+abort is still without its result, because such a result leaves ahead of a
+later abort message. It then stops pushing, lets a push in progress finish,
 drops every waiting result (each must lie in the message's epoch range),
 expects every job still in flight to come back cancelled, checks STATUS[10]
 and writes CTRL.ABORT_ACK with ENABLE kept. It then resubmits the aborted and
@@ -286,6 +288,23 @@ the aborts are described in ``doc/verification_faults.rst``.
    * - ``+expect_refused=N``
      - fail unless at least N pushes were refused while the cancelled job in
        their handle still had its packet on ``s_llr``, and then taken
+   * - ``+sink_hold_until=I``
+     - end the hold of ``+sink_hold`` once the LLR packet of push I has been
+       taken whole, and fail the run as a hang if that has not happened
+       within LENGTH cycles. Push I must come back cancelled or rejected, its
+       last beat must fall inside the hold, and for a cancelled job after a
+       failing sweep seen in the hold. SWEEP_COUNT is polled every 32 cycles
+       while the hold lasts.
+   * - ``+llr_pause=I,LENGTH``
+     - offer no LLR beat for LENGTH cycles once the first beat of push I has
+       been taken, so that the job has started and the decoder waits for its
+       LLRs
+   * - ``+expect_held_window=1``
+     - poll SWEEP_COUNT during the hold, end the hold 4,000 cycles after the
+       first failing sweep seen in it, and fail unless at that sweep at
+       least one job cancelled by an earlier abort still had its result in
+       the block. Results in flight count less the whole packets that the
+       sink holds unread.
 
 Memory model
 ------------
@@ -1120,7 +1139,8 @@ outcomes are final at once.
 
 An abort entry fails the run unless the run forces a lane fault. With a lane
 fault, decoded results are compared only at their commit. On an abort entry
-the host checks its reserved bits, drops the waiting results of the aborted
+the host checks its reserved bits and that every ring entry cancelled by an
+earlier abort has had its result entry, drops the waiting results of the aborted
 epochs (a waiting result of any other epoch fails the run), stops writing
 descriptors and expects every ring entry written so far without a result to
 come back cancelled (outcome 2, with C, the iteration count, CB_OK and TB_OK
@@ -1138,9 +1158,24 @@ written again with the others. ``+push_limit=N`` limits the descriptors
 written before the first abort entry, as the case file's ``push_limit``
 does. The first decoded
 result after the abort must run in the epoch after the newest aborted one.
+
 At the end the testbench reads FAILED_GROUPS and STATUS.MODE and compares
 them with ``+expect_failed`` and ``+expect_mode``, and counts the abort
 entries against ``+expect_aborts``.
+
+Two settings of ``lookaside.txt`` hold the result side back. With
+``cpl_hold_until I`` the host takes no completion entry until the packet of
+ring entry I has passed into the core, as the bench sees it at the core's LLR
+input. The run fails as a hang if that takes more than ``cpl_hold_limit``
+cycles (50,000 by default), and it fails unless the completion ring is full
+when the packet has passed and ring entry I comes back cancelled or
+rejected. With ``cpl_pause N`` the host takes no entry for N cycles after the
+first ABORT_ACK, or until 4,000 cycles after the first failing sweep that it
+sees by polling SWEEP_COUNT every 32 cycles. At that sweep it counts the jobs
+cancelled by the first abort whose result entries have not been written.
+Because at most eight packets wait for their entries outside the core, a
+count of nine or more shows a cancelled result still in the core when the
+sweep failed, and ``expect_window 1`` fails the run with a smaller count.
 
 Lane faults are forced by the injector of the inline fault tests
 (``dv/tb/sx_fault_inject.sv``, described in ``doc/verification_faults.rst``)
@@ -1255,6 +1290,17 @@ Suites
        when not full after 1,600 cycles. The abort entry must be taken from a full ring
        (``expect_full_abort``), and entries must be taken while ABORT_ACK
        waits for RING_TAIL (``expect_wait_entries``).
+   * - ``abort_held``, ``reject_held``, ``abort_twice``
+     - The inline cases of the same names (``doc/verification.rst``). In
+       ``abort_held`` the host writes the 12 jobs until the abort and takes
+       no completion entry until the packet of job 11 has passed into the
+       core (``cpl_hold_until 11``), and in ``reject_held`` none until the
+       packet of the long rejected job has (``cpl_hold_until 13``), both with
+       a completion ring of two entries. In ``abort_twice`` the host writes
+       the 20 jobs until the first abort, takes no entry for up to 20,000
+       cycles after ABORT_ACK (``cpl_pause``, ``expect_window 1``), and the
+       second lane fault is forced 300 cycles after the first LLR beat of the
+       resubmitted job 0 is read.
    * - ``proto_race``, ``short_jobs``
      - The inline fault cases of the same names, for descriptors written
        between the abort entry and ABORT_ACK

@@ -817,6 +817,77 @@ def suite_abort():
     return [case]
 
 
+def suite_reject_held():
+    """Rejected jobs whose packets stream in while the result side is held.
+
+    A decoded job comes first, then 12 jobs rejected for QM with packets of
+    one beat, so that their results fill whatever the block buffers on its
+    output, then a job rejected for QM with a packet of 1,500 beats and a
+    decoded job behind it. The run holds the result side from the first push
+    until the long packet has been taken whole.
+    """
+    case = Case("long_packet", SEED + 960)
+    a = tbs_for(2, 36, 1, "many")
+    case.add("a", a, rate=0.5, qm=2, slot=1, channel="mild", max_iter=4,
+             note="decoded ahead of the rejected jobs")
+    for number in range(12):
+        index = case.add_raw(Job(tbs=a, bg=2, g=64, qm=3, nl=1, slot=2 + number, max_iter=4),
+                             "QM, a packet of one beat")
+        case.expect(index, "reject with QM", lambda r: r.reject == 1)
+    index = case.add_raw(Job(tbs=a, bg=2, g=96000, qm=3, nl=1, slot=14, max_iter=4),
+                         "QM, a packet of 1,500 beats")
+    case.expect(index, "reject with QM", lambda r: r.reject == 1)
+    case.add("b", a, rate=0.5, qm=2, slot=15, channel="mild", max_iter=4,
+             note="decoded behind the rejected jobs")
+    return [case]
+
+
+def suite_abort_held():
+    """Cancelled jobs whose packets stream in while the result side is held.
+
+    With one job an epoch, job 0 decodes in epoch 0 and job 1, its
+    retransmission, waits at the head of the queue for that epoch, so a lane
+    fault aborts epoch 0 and cancels jobs 1 to 11. Jobs 2 to 11 have packets
+    of 300 beats. The runs hold the result side until the packet of job 11
+    has been taken.
+    """
+    case = Case("drain", SEED + 970)
+    case.config = Config(epoch_jobs=1)
+    a = tbs_for(2, 36, 1, "many")
+    case.add("x", a, rate=0.5, qm=2, slot=0, channel="mild", max_iter=4,
+             note="decoded in epoch 0, aborted")
+    case.add("x", a, rv=2, new_data=False, rate=0.5, qm=2, slot=0, channel="mild", max_iter=4,
+             note="waits for epoch 0")
+    for number in range(2, 12):
+        case.add(("d", number), a, rate=0.5, qm=2, g=19200, slot=number, channel="clean",
+                 max_iter=4, note="packet of 300 beats")
+    return [case]
+
+
+def suite_abort_twice():
+    """A second failing sweep while the cancelled results of the first abort wait.
+
+    Job 0 decodes in epoch 0 and job 1, its retransmission, waits for that
+    epoch at the head of the queue, so the first lane fault aborts epoch 0 and
+    cancels jobs 1 to 19. The runs hold the result side from the first abort,
+    pause the LLRs at the first beat of the resubmitted job 0, so that it has
+    started and the decoder is idle, and force the second lane fault then.
+    The next sweep fails while the cancelled results wait, and aborts the new
+    epoch of job 0. Every packet has nine beats, 180 in the first pass.
+    """
+    case = Case("window", SEED + 980)
+    case.config = Config(epoch_jobs=1)
+    a = tbs_for(2, 36, 1, "many")
+    case.add("y", a, rate=0.5, qm=2, slot=0, channel="mild", max_iter=4,
+             note="decoded in epoch 0, aborted twice")
+    case.add("y", a, rv=2, new_data=False, rate=0.5, qm=2, slot=0, channel="mild", max_iter=4,
+             note="waits for epoch 0")
+    for number in range(2, 20):
+        case.add(("w", number), a, rate=0.5, qm=2, slot=number,
+                 channel="clean" if number % 3 else "mild", max_iter=4)
+    return [case]
+
+
 SUITES = {
     "smoke": suite_smoke,
     "bg2": suite_bg2,
@@ -830,6 +901,9 @@ SUITES = {
     "random": lambda: random_jobs.suite_random(Case),
     "random_long": lambda: random_jobs.suite_random_long(Case),
     "abort": suite_abort,
+    "reject_held": suite_reject_held,
+    "abort_held": suite_abort_held,
+    "abort_twice": suite_abort_twice,
 }
 
 

@@ -49,6 +49,9 @@ class LookasideCase:
         self.expect_handle_waits = 0
         self.expect_full_abort = 0
         self.expect_wait_entries = 0
+        self.cpl_hold_until = None
+        self.cpl_pause = 0
+        self.expect_window = 0
 
     @property
     def name(self):
@@ -107,6 +110,11 @@ class LookasideCase:
             lines.append(f"host_fault completion {self.completion_fault} 0")
         for key in ("push_limit", "expect_waits", "expect_reuses", "expect_reject_waits",
                     "expect_handle_waits", "expect_full_abort", "expect_wait_entries"):
+            if getattr(self, key):
+                lines.append(f"{key} {getattr(self, key)}")
+        if self.cpl_hold_until is not None:
+            lines.append(f"cpl_hold_until {self.cpl_hold_until}")
+        for key in ("cpl_pause", "expect_window"):
             if getattr(self, key):
                 lines.append(f"{key} {getattr(self, key)}")
         (directory / "lookaside.txt").write_text("\n".join(lines) + "\n")
@@ -358,6 +366,46 @@ def suite_abort_cpl_full():
     return [case]
 
 
+def suite_reject_held():
+    """The inline held-output reject case, with a completion ring of two entries.
+
+    The host takes no entry until the packet of 1,500 beats of the last
+    rejected job has passed into the core, so the ring is full and the
+    results ahead of it hold the core's output while the packet is read.
+    """
+    case = LookasideCase(gen_cases.suite_reject_held()[0], ring_log2=4, cpl_log2=1)
+    case.cpl_hold_until = 13
+    return [case]
+
+
+def suite_abort_held():
+    """The inline case of cancelled jobs with long packets, read while the completion ring is full.
+
+    The host takes no completion entry until the packet of job 11 has passed
+    into the core, so the ring of two entries is full and the results behind
+    it hold the core's output while the cancelled packets are read.
+    """
+    case = LookasideCase(gen_cases.suite_abort_held()[0], ring_log2=4, cpl_log2=1)
+    case.push_limit = 12
+    case.cpl_hold_until = 11
+    return [case]
+
+
+def suite_abort_twice():
+    """The inline case of a second failing sweep while cancelled results wait.
+
+    The host writes 20 descriptors until the first abort and takes no
+    completion entry for up to 20,000 cycles after ABORT_ACK. The second
+    lane fault is forced 300 cycles after the first LLR beat of the
+    resubmitted job 0 is read (beat 181).
+    """
+    case = LookasideCase(gen_cases.suite_abort_twice()[0], ring_log2=6, cpl_log2=1)
+    case.push_limit = 20
+    case.cpl_pause = 20000
+    case.expect_window = 1
+    return [case]
+
+
 def suite_proto_race():
     """The inline abort-acknowledge race cases, for descriptors written before ABORT_ACK."""
     return [LookasideCase(gen_fault_cases.protocol_case("proto_race"), ring_log2=3, cpl_log2=3)]
@@ -384,6 +432,9 @@ SUITES = {
     "reject_wait": suite_reject_wait,
     "abort_reuse": suite_abort_reuse,
     "abort_cpl_full": suite_abort_cpl_full,
+    "reject_held": suite_reject_held,
+    "abort_held": suite_abort_held,
+    "abort_twice": suite_abort_twice,
     "proto_race": suite_proto_race,
     "short_jobs": suite_short_jobs,
 }

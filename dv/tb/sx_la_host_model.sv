@@ -42,6 +42,9 @@ module sx_la_host_model #(
   // An entry written this soon after its packet's last beat was held by it
   localparam longint unsigned ENTRY_WAIT_CYCLES = 64;
 
+  // A completion pause that looks for a failing sweep ends this long after it
+  localparam longint unsigned PAUSE_AFTER_FAILURE = 4000;
+
   // Host memory map: each ring crosses a 4 KiB boundary after four entries
   localparam addr_t RING_BASE = 40'h01_0000_0F00;
   localparam addr_t CPL_BASE = 40'h01_0010_0F80;
@@ -209,6 +212,22 @@ module sx_la_host_model #(
   // Descriptors written before the first abort entry, 0 for no limit
   int push_limit;
 
+  // Completion entries held back: none taken until the packet of ring entry
+  // cpl_hold_until has passed into the core (core_packets, counted by the
+  // bench), at most cpl_hold_limit cycles, and none for cpl_pause cycles
+  // after the first ABORT_ACK
+  int cpl_hold_until;
+  int cpl_hold_limit;
+  int cpl_pause;
+  int expect_window;
+  int core_packets;
+  bit cpl_hold_done;
+  longint unsigned cpl_hold_end;
+  bit paused;
+  longint unsigned window_failure_at;
+  int window_results;
+  int window_written;
+
   // Final state and completion entry of each ring entry; STATE_ANY_FINAL
   // where the spec names no state (array failed, or the entry lost)
   localparam int STATE_ANY_FINAL = -1;
@@ -328,8 +347,14 @@ module sx_la_host_model #(
     inst_final.delete();
     inst_entry.delete();
     written_at.delete();
-    full_aborts  = 0;
+    full_aborts = 0;
     wait_entries = 0;
+    cpl_hold_done = 0;
+    cpl_hold_end = 0;
+    paused = 0;
+    window_failure_at = 0;
+    window_results = -1;
+    window_written = 0;
     job_compared.delete();
     job_lost.delete();
   endfunction
@@ -378,6 +403,10 @@ module sx_la_host_model #(
     expect_handle_waits = 0;
     expect_full_abort = 0;
     expect_wait_entries = 0;
+    cpl_hold_until = -1;
+    cpl_hold_limit = 50000;
+    cpl_pause = 0;
+    expect_window = 0;
     result_size_given.delete();
     llr_fault_job.delete();
     llr_fault_beat.delete();
@@ -431,6 +460,10 @@ module sx_la_host_model #(
         else if (fields == 2 && key == "expect_handle_waits") expect_handle_waits = first;
         else if (fields == 2 && key == "expect_full_abort") expect_full_abort = first;
         else if (fields == 2 && key == "expect_wait_entries") expect_wait_entries = first;
+        else if (fields == 2 && key == "cpl_hold_until") cpl_hold_until = first;
+        else if (fields == 2 && key == "cpl_hold_limit") cpl_hold_limit = first;
+        else if (fields == 2 && key == "cpl_pause") cpl_pause = first;
+        else if (fields == 2 && key == "expect_window") expect_window = first;
         else note_error($sformatf("lookaside.txt line %0d not parsed", number));
       end
     end
@@ -826,6 +859,18 @@ module sx_la_host_model #(
       note_error($sformatf("abort entry %h has nonzero reserved bits", entry));
     aborts++;
     $display("[%0d] abort epochs %0d to %0d", now, abort_oldest, abort_newest);
+
+    // A job cancelled by an earlier abort has its result entry ahead of this one
+    for (int inst = next_inst; inst < inst_job.size(); inst++) begin
+      if (cancel_expected.exists(inst))
+        note_error($sformatf(
+                   "abort entry of epochs %0d to %0d ahead of the result entry of ring entry %0d (job %0d), cancelled by an earlier abort",
+                   abort_oldest,
+                   abort_newest,
+                   inst,
+                   inst_job[inst]
+                   ));
+    end
     for (int e = abort_oldest;; e = (e + 1) % 256) begin
       aborted_epoch[e] = 1;
       if (e == abort_newest) break;
@@ -1211,6 +1256,7 @@ module sx_la_host_model #(
       logic [31:0] head;
       int pending;
       repeat (8 + rng_draw(rng, 40)) @(posedge clk);
+      if (cpl_hold_until >= 0 && !cpl_hold_done) hold_completions();
 
       // A slow host drains a full ring only after a delay, and a ring that
       // is not full after four times that delay, so that the last entries of
@@ -1226,10 +1272,89 @@ module sx_la_host_model #(
         first_pending = 0;
       end
       take_pending_entries(taken);
-      if (abort_pending) acknowledge_abort();
+      if (abort_pending) begin
+        acknowledge_abort();
+        if (cpl_pause > 0 && !paused) pause_completions();
+      end
       if (released == expected_jobs() && waiting_inst.size() == 0 && submit.size() == 0)
         finished = 1;
     end
+  endtask
+
+  // Take no entry until the packet of ring entry cpl_hold_until has passed
+  // into the core. The completion ring must then be full, so that the core's
+  // output was held while the packet streamed in.
+  task automatic hold_completions();
+    logic [31:0] head;
+    int pending;
+    longint unsigned start;
+    start = now;
+    $display(
+        "[%0d] taking no completion entries until the packet of ring entry %0d has passed into the core",
+        now, cpl_hold_until);
+    while (core_packets <= cpl_hold_until && now - start < longint'(cpl_hold_limit)) @(posedge clk);
+    cpl_hold_done = 1;
+    cpl_hold_end  = now;
+    if (core_packets <= cpl_hold_until) begin
+      note_error($sformatf(
+                 "hang: the packet of ring entry %0d has not passed into the core %0d cycles into the completion hold, %0d packets passed",
+                 cpl_hold_until,
+                 now - start,
+                 core_packets
+                 ));
+      return;
+    end
+    u_apb.read_ok(REG_CPL_HEAD, head);
+    pending = (int'(head) - cpl_tail_count % (2 << cpl_log2) + (2 << cpl_log2)) % (2 << cpl_log2);
+    $display(
+        "[%0d] packet of ring entry %0d passed into the core after %0d cycles with %0d of %0d completion entries untaken",
+        now, cpl_hold_until, now - start, pending, cpl_size());
+    if (pending != cpl_size())
+      note_error($sformatf(
+                 "%0d of %0d completion entries untaken when the packet of ring entry %0d passed into the core, expected a full ring",
+                 pending,
+                 cpl_size(),
+                 cpl_hold_until
+                 ));
+  endtask
+
+  // Take no entry for cpl_pause cycles after the first ABORT_ACK, or until
+  // PAUSE_AFTER_FAILURE cycles after a failing sweep, and poll SWEEP_COUNT.
+  // At the first failing sweep, count the jobs cancelled by the
+  // first abort whose result entries have not been written. At most eight
+  // packets wait for their entries outside the core, so nine or more show a
+  // cancelled result still in the core when the sweep failed.
+  task automatic pause_completions();
+    logic [31:0] count;
+    int failures_before;
+    longint unsigned start;
+    paused = 1;
+    start  = now;
+    u_apb.read_ok(REG_SWEEP_COUNT, count);
+    failures_before = int'(count[31:16]);
+    $display("[%0d] taking no completion entries for %0d cycles", now, cpl_pause);
+    while (now - start < longint'(cpl_pause)) begin
+      repeat (32) @(posedge clk);
+      if (window_failure_at != 0) begin
+        if (now - window_failure_at >= PAUSE_AFTER_FAILURE) break;
+        continue;
+      end
+      u_apb.read_ok(REG_SWEEP_COUNT, count);
+      if (int'(count[31:16]) > failures_before) begin
+        window_failure_at = now;
+        window_results = 0;
+        window_written = 0;
+        foreach (cancel_expected[inst]) begin
+          if (entry_write.exists(inst)) continue;
+          window_results++;
+          if (result_first_write.exists(inst_job[inst])) window_written++;
+        end
+        $display(
+            "[%0d] failing sweep seen in the pause, %0d cancelled results without an entry, %0d of them written to their result buffers",
+            now, window_results, window_written);
+      end
+    end
+    $display("[%0d] taking completion entries again", now);
   endtask
 
   // Every job of the case queued with CTRL.ENABLE clear, then enabled, so that
@@ -1585,6 +1710,29 @@ module sx_la_host_model #(
                  "%0d entries taken while ABORT_ACK waited for RING_TAIL, expected at least %0d",
                  wait_entries,
                  expect_wait_entries
+                 ));
+    if (cpl_hold_until >= 0) begin
+      if (!inst_final.exists(
+              cpl_hold_until
+          ) || !(inst_final[cpl_hold_until] inside {STATE_CANCELLED, STATE_REJECTED}))
+        note_error($sformatf(
+                   "ring entry %0d, whose packet ended the completion hold, was not cancelled or rejected",
+                   cpl_hold_until
+                   ));
+      else if (cpl_hold_until < core_end.size())
+        $display(
+            "ring entry %0d (job %0d, state %0d): packet passed into the core at %0d with the completion ring full, hold ended at %0d",
+            cpl_hold_until,
+            inst_job[cpl_hold_until],
+            inst_final[cpl_hold_until],
+            core_end[cpl_hold_until],
+            cpl_hold_end
+        );
+    end
+    if (expect_window > 0 && window_results < 9)
+      note_error($sformatf(
+                 "%0d jobs cancelled by the first abort had no result entry at the first failing sweep of the pause, expected at least 9",
+                 window_results
                  ));
     if (reject_waits < expect_reject_waits)
       note_error($sformatf(

@@ -439,11 +439,13 @@ module sx_la_tb_top;
       core_start.delete();
       core_end.delete();
       core_idle.delete();
+      u_host.core_packets = 0;
     end else begin
       if (u_dut.llr_in.tvalid && u_dut.llr_in.tready) begin
         if (!core_in_packet) core_start.push_back(cycle);
         core_in_packet = !u_dut.llr_in.tlast;
         if (u_dut.llr_in.tlast) core_end.push_back(cycle);
+        u_host.core_packets = core_end.size();
       end
       if (intake && core_start.size() > 0 && !u_dut.llr_in.tvalid) core_idle.push_back(cycle);
     end

@@ -15,6 +15,10 @@ module sx_mac_model #(
 
   localparam int STATE_QUEUED = 1;
   localparam int STATUS_POLLS = 64;
+  localparam int HOLD_POLL = 32;
+
+  // A hold that looks for a failing sweep ends this long after it
+  localparam longint unsigned HOLD_AFTER_FAILURE = 4000;
 
   typedef logic [LLR_BUS_W-1:0] llr_beat_t;
   typedef logic [RES_W-1:0] res_beat_t;
@@ -154,8 +158,23 @@ module sx_mac_model #(
   bit sink_hold_done;
   int sink_hold_aborts;
   int sink_hold_failures;
+  int sink_hold_passes;
   bit expect_held_failure;
   longint unsigned sink_hold_begin;
+
+  // A hold that ends once the packet of push sink_hold_until has been taken,
+  // with the failing sweeps polled while it lasts
+  int sink_hold_until;
+  bit expect_held_window;
+  longint unsigned sink_hold_end;
+  longint unsigned held_failure_at;
+  int held_window_cancels;
+  bit rx_partial;
+
+  // LLR stream paused at the packet of push llr_pause_push, so that the job
+  // has started and the decoder waits for its LLRs
+  int llr_pause_push;
+  int llr_pause_length;
 
   // Repair status read after each ABORT_ACK
   bit repair_read;
@@ -185,6 +204,9 @@ module sx_mac_model #(
     retry_gap = plusarg_int("push_retry_gap", 16);
     expect_refused = plusarg_int("expect_refused", 0);
     expect_held_failure = plusarg_int("expect_held_failure", 0) != 0;
+    sink_hold_until = plusarg_int("sink_hold_until", -1);
+    expect_held_window = plusarg_int("expect_held_window", 0) != 0;
+    read_llr_pause();
     read_sink_hold();
     if ($value$plusargs("close_after=%s", close_text)) begin
       string fields[$];
@@ -255,7 +277,12 @@ module sx_mac_model #(
     sink_hold_done = 0;
     sink_hold_aborts = 0;
     sink_hold_failures = 0;
+    sink_hold_passes = 0;
     sink_hold_begin = 0;
+    sink_hold_end = 0;
+    held_failure_at = 0;
+    held_window_cancels = 0;
+    rx_partial = 0;
     acks = 0;
     ack_push = -1;
     abort_newest = -1;
@@ -443,6 +470,37 @@ module sx_mac_model #(
     sink_hold_length = fields[2].atoi();
   endfunction
 
+  // Read +llr_pause=PUSH,LENGTH
+  function automatic void read_llr_pause();
+    string text;
+    string fields[$];
+    llr_pause_push   = -1;
+    llr_pause_length = 0;
+    if (!$value$plusargs("llr_pause=%s", text)) return;
+    split_commas(text, fields);
+    if (fields.size() != 2) begin
+      note_error($sformatf("llr_pause=%s: expected a push and a length", text));
+      return;
+    end
+    llr_pause_push   = fields[0].atoi();
+    llr_pause_length = fields[1].atoi();
+  endfunction
+
+  // Offer no LLR beat for a while once the first beat of push
+  // llr_pause_push has been taken, so that the intake has reached the job
+  task automatic llr_pause_loop();
+    int gap;
+    if (llr_pause_push < 0) return;
+    while (inst_job.size() <= llr_pause_push || inst_llr_start[llr_pause_push] == 0) @(posedge clk);
+    gap = u_llr.gap;
+    u_llr.set_gap(100);
+    $display("[%0d] LLR stream paused for %0d cycles at the packet of push %0d", now,
+             llr_pause_length, llr_pause_push);
+    repeat (llr_pause_length) @(posedge clk);
+    u_llr.set_gap(gap);
+    $display("[%0d] LLR stream resumed", now);
+  endtask
+
   // Packet of push INST fully taken on s_llr
   function automatic bit packet_taken(int inst);
     return inst < packets_seen;
@@ -572,21 +630,86 @@ module sx_mac_model #(
     sink_hold_aborts = aborts;
     u_apb.read_ok(REG_SWEEP_COUNT, count);
     sink_hold_failures = int'(count[31:16]);
-    $display("[%0d] result stream held for %0d cycles after %0s %0d", now, sink_hold_length,
-             sink_hold_event, sink_hold_count);
-    repeat (sink_hold_length) @(posedge clk);
+    sink_hold_passes   = int'(count[15:0]);
+    if (sink_hold_until >= 0) begin
+      $display("[%0d] result stream held after %0s %0d until the packet of push %0d is taken", now,
+               sink_hold_event, sink_hold_count, sink_hold_until);
+      poll_hold(sink_hold_failures);
+    end else if (expect_held_window) begin
+      $display("[%0d] result stream held for %0d cycles after %0s %0d", now, sink_hold_length,
+               sink_hold_event, sink_hold_count);
+      poll_hold(sink_hold_failures);
+    end else begin
+      $display("[%0d] result stream held for %0d cycles after %0s %0d", now, sink_hold_length,
+               sink_hold_event, sink_hold_count);
+      repeat (sink_hold_length) @(posedge clk);
+    end
     u_apb.read_ok(REG_SWEEP_COUNT, count);
     sink_hold_failures = int'(count[31:16]) - sink_hold_failures;
+    sink_hold_passes   = int'(count[15:0]) - sink_hold_passes;
     release_sink();
   endtask
+
+  // Poll SWEEP_COUNT while the stream is held, until the hold's packet is
+  // taken, LENGTH cycles have passed, or a hold that looks for a failing
+  // sweep has run on for HOLD_AFTER_FAILURE cycles. At the first failing sweep, note how
+  // many jobs cancelled by an earlier abort still have their results in the
+  // block: those in flight less the packets that the sink holds unread.
+  task automatic poll_hold(int failures_before);
+    logic [31:0] count;
+    while (now - sink_hold_begin < longint'(sink_hold_length)
+           && !(sink_hold_until >= 0 && packet_taken(
+        sink_hold_until
+    ))) begin
+      repeat (HOLD_POLL) @(posedge clk);
+      if (held_failure_at != 0) begin
+        if (expect_held_window && now - held_failure_at >= HOLD_AFTER_FAILURE) break;
+        continue;
+      end
+      u_apb.read_ok(REG_SWEEP_COUNT, count);
+      if (int'(count[31:16]) > failures_before) begin
+        held_failure_at = now;
+        held_window_cancels = cancelled_in_flight() - sink_packets() - int'(rx_partial);
+        $display(
+            "[%0d] failing sweep seen in the hold, %0d cancelled results of an earlier abort not yet sent",
+            now, held_window_cancels);
+      end
+    end
+    if (sink_hold_until >= 0 && !packet_taken(sink_hold_until))
+      note_error($sformatf(
+                 "hang: the packet of push %0d (job %0d) not taken %0d cycles into the result stream hold, %0d of %0d packets taken",
+                 sink_hold_until,
+                 sink_hold_until < inst_job.size() ? inst_job[sink_hold_until] : -1,
+                 now - sink_hold_begin,
+                 packets_seen,
+                 inst_job.size()
+                 ));
+  endtask
+
+  function automatic int cancelled_in_flight();
+    int count;
+    count = 0;
+    foreach (inflight[i]) if (inst_cancel[inflight[i]]) count++;
+    return count;
+  endfunction
+
+  // Whole packets taken by the sink and not yet read
+  function automatic int sink_packets();
+    int count;
+    count = 0;
+    foreach (u_res.last_queue[i]) if (u_res.last_queue[i]) count++;
+    return count;
+  endfunction
 
   function automatic void release_sink();
     if (!sink_holding) return;
     u_res.set_stall(sink_stall);
     sink_holding   = 0;
     sink_hold_done = 1;
-    $display("[%0d] result stream released after %0d cycles, %0d failing sweeps in the hold", now,
-             now - sink_hold_begin, sink_hold_failures);
+    sink_hold_end  = now;
+    $display(
+        "[%0d] result stream released after %0d cycles, %0d passing and %0d failing sweeps in the hold",
+        now, now - sink_hold_begin, sink_hold_passes, sink_hold_failures);
   endfunction
 
   // Keep a job queued until enough commits have arrived
@@ -622,6 +745,7 @@ module sx_mac_model #(
     beats = 0;
     do begin
       u_res.get_beat(data, last);
+      rx_partial = !last;
       rx_data.push_back(data);
       beats++;
     end while (!last);
@@ -797,6 +921,18 @@ module sx_mac_model #(
     aborts++;
     $display("[%0d] abort epochs %0d to %0d", now, oldest, newest);
 
+    // A job cancelled by an earlier abort sends its result ahead of this message
+    foreach (inflight[i]) begin
+      if (inst_cancel[inflight[i]])
+        note_error($sformatf(
+                   "abort of epochs %0d to %0d sent ahead of the result of job %0d (push %0d), cancelled by an earlier abort",
+                   oldest,
+                   newest,
+                   inst_job[inflight[i]],
+                   inflight[i]
+                   ));
+    end
+
     // Stop pushing, then let a push in progress finish
     hold = 1;
     take_lock();
@@ -955,6 +1091,10 @@ module sx_mac_model #(
             sink_hold_loop();
             forever @(posedge clk);
           end
+          begin
+            llr_pause_loop();
+            forever @(posedge clk);
+          end
           while (!finished && !stop_request) @(posedge clk);
         join_any
         disable fork;
@@ -1086,12 +1226,65 @@ module sx_mac_model #(
                  sink_hold_count,
                  sink_holding ? "released" : "applied"
                  ));
+    if (sink_hold_until >= 0) check_held_drain();
+    if (expect_held_window && held_window_cancels <= 0)
+      note_error($sformatf(
+                 "no failing sweep seen in the result stream hold while a job cancelled by an earlier abort still had its result in the block (%0d at the first failure)",
+                 held_window_cancels
+                 ));
     if (expect_held_failure && (sink_hold_failures == 0 || aborts <= sink_hold_aborts))
       note_error($sformatf(
                  "%0d failing sweeps while the result stream was held and %0d abort messages after it began, expected an abort",
                  sink_hold_failures,
                  aborts - sink_hold_aborts
                  ));
+  endfunction
+
+  // The packet that ended the hold belongs to a cancelled or rejected job and
+  // was taken whole while the stream was held, after the failing sweep that
+  // cancelled it
+  function automatic void check_held_drain();
+    int inst;
+    int drained;
+    inst = sink_hold_until;
+    if (inst >= inst_job.size() || !packet_taken(inst)) begin
+      note_error($sformatf("the packet of push %0d was never taken", inst));
+      return;
+    end
+    if (!(inst_outcome[inst] inside {OUTCOME_CANCELLED, OUTCOME_REJECTED}))
+      note_error($sformatf(
+                 "push %0d (job %0d) ended with outcome %0d, expected cancelled or rejected",
+                 inst,
+                 inst_job[inst],
+                 inst_outcome[inst]
+                 ));
+    if (inst_llr_end[inst] < sink_hold_begin || inst_llr_end[inst] > sink_hold_end)
+      note_error($sformatf(
+                 "the last beat of push %0d was taken at cycle %0d, outside the hold from %0d to %0d",
+                 inst,
+                 inst_llr_end[inst],
+                 sink_hold_begin,
+                 sink_hold_end
+                 ));
+    if (inst_outcome[inst] == OUTCOME_CANCELLED
+        && (held_failure_at == 0 || inst_llr_end[inst] <= held_failure_at))
+      note_error($sformatf(
+                 "the last beat of cancelled push %0d was taken at cycle %0d, not after a failing sweep seen in the hold (cycle %0d)",
+                 inst,
+                 inst_llr_end[inst],
+                 held_failure_at
+                 ));
+    drained = 0;
+    foreach (inst_job[i]) begin
+      if (inst_outcome[i] inside {OUTCOME_CANCELLED, OUTCOME_REJECTED} && packet_taken(
+              i
+          ) && inst_llr_end[i] >= sink_hold_begin && inst_llr_end[i] <= sink_hold_end)
+        drained++;
+    end
+    $display(
+        "held stream: push %0d (job %0d, outcome %0d) taken whole at cycle %0d, hold %0d to %0d, failing sweep seen at %0d, %0d cancelled or rejected packets ended in the hold",
+        inst, inst_job[inst], inst_outcome[inst], inst_llr_end[inst], sink_hold_begin,
+        sink_hold_end, held_failure_at, drained);
   endfunction
 
   // Handles never pushed since reset read as free
