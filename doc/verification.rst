@@ -634,9 +634,10 @@ sent ahead of the later abort message ("Epochs, commit and abort" in
 back for the later message. ``abort_twice/window`` of ``make
 test-lookaside-top-long`` places the later failing sweep in that window. The
 host takes no completion entry after the first ABORT_ACK, and the second
-sweep fails at cycle 8,095 while 17 results of jobs cancelled by the first
-abort have no entry. At most eight packets wait for their entries outside the
-core, so at least one of those results was still in the core. The host
+sweep is seen failed at cycle 8,095, when 17 results of jobs cancelled by the
+first abort have no entry and 8 of them have been written to their result
+buffers. At most eight packets wait for their entries outside the core, so at
+least nine of those results were still in the core. The host
 checks at every abort entry that each job cancelled by an earlier abort has
 had its result entry, and every job then decodes to the model's result. The
 inline run of the same case (``abort_twice/second_abort`` of ``make

@@ -1172,7 +1172,8 @@ when the packet has passed and ring entry I comes back cancelled or
 rejected. With ``cpl_pause N`` the host takes no entry for N cycles after the
 first ABORT_ACK, or until 4,000 cycles after the first failing sweep that it
 sees by polling SWEEP_COUNT every 32 cycles. At that sweep it counts the jobs
-cancelled by the first abort whose result entries have not been written.
+cancelled by the first abort whose result entries have not been written, and
+how many of those have been written to their result buffers.
 Because at most eight packets wait for their entries outside the core, a
 count of nine or more shows a cancelled result still in the core when the
 sweep failed, and ``expect_window 1`` fails the run with a smaller count.
@@ -1546,6 +1547,24 @@ of handles 4 to 7 showed the new jobs at the end. The interface now keeps a
 handle in use until the LLR intake has taken its job's whole packet, and
 with that change ``abort_reuse`` passes in ``make test`` (the CI run of the
 README), where ``lane_fault_cancel/reuse`` expects the same wait.
+
+The held result side was run on both tops, two or three runs at a time beside
+other builds at a load average of 20 to 30. In ``reject_held/held_drain``
+(``make test-top``, 22 to 33 s) the stream was held from cycle 46, and the
+packet of 1,500 beats of the last rejected job was taken whole at cycle 2,441,
+with 13 rejected packets ending in the hold. In ``reject_held/drain`` (``make
+test-lookaside-top``, 24 to 27 s) that packet passed into the core at cycle
+2,747 with both completion entries untaken. In ``abort_held/held_drain``
+(``make test-top-long``, 88 to 109 s) a failing sweep was seen at cycle 3,145,
+and the 11 cancelled packets were taken whole by cycle 7,006 while the
+stream was held from cycle 46 to 7,019. In ``abort_held/drain`` (``make
+test-lookaside-top-long``, 77 to 152 s) the packet of job 11 passed into
+the core at cycle 7,268 with both completion entries untaken, and the host
+then took the abort entry of epoch 0 at cycle 7,271. Every job of these runs then decoded to the
+model's result. ``abort_twice/window`` (``make test-lookaside-top-long``, 89
+to 164 s) is described under the progress of the lookaside rings in
+``doc/verification.rst``, and the inline ``abort_twice/second_abort`` fails
+as listed in ``dv/known_issues.txt`` (56 s of CPU time).
 
 The three short soak runs took 48, 80 and 67 s in the first run and 31, 53
 and 58 s in the second, so side by side on the target's four workers they add

@@ -162,8 +162,8 @@ module sx_mac_model #(
   bit expect_held_failure;
   longint unsigned sink_hold_begin;
 
-  // A hold that ends once the packet of push sink_hold_until has been taken,
-  // with the failing sweeps polled while it lasts
+  // Holds that end once the packet of push sink_hold_until has been taken,
+  // or that look for a failing sweep, poll SWEEP_COUNT while they last
   int sink_hold_until;
   bit expect_held_window;
   longint unsigned sink_hold_end;
@@ -652,9 +652,10 @@ module sx_mac_model #(
 
   // Poll SWEEP_COUNT while the stream is held, until the hold's packet is
   // taken, LENGTH cycles have passed, or a hold that looks for a failing
-  // sweep has run on for HOLD_AFTER_FAILURE cycles. At the first failing sweep, note how
-  // many jobs cancelled by an earlier abort still have their results in the
-  // block: those in flight less the packets that the sink holds unread.
+  // sweep has run on for HOLD_AFTER_FAILURE cycles. At the first failing
+  // sweep, note how many jobs cancelled by an earlier abort still have their
+  // results in the block: those in flight less the packets that the sink
+  // holds unread.
   task automatic poll_hold(int failures_before);
     logic [31:0] count;
     while (now - sink_hold_begin < longint'(sink_hold_length)

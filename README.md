@@ -667,9 +667,15 @@ summary:
   under k-induction (`make proof-store-read-bank`, `make proof-harq-ctx`),
   which the runner runs on the mutated copy. Rows 28 and 31 are waived as
   equivalent by argument, because eqy did not finish on them.
-- Lookaside variant: the deadlock argument for the rings rests on the core
-  draining cancelled packets whatever its output does, which the interface
-  does not state.
+- Abort with the result side held: the interface states that the block
+  drains the packets of cancelled and rejected jobs whatever its output does,
+  on which the deadlock argument for the lookaside rings rests, and the
+  held-output cases of both tops show it (`reject_held` in `make test-top`
+  and `make test-lookaside-top`, `abort_held` in the long targets). A second
+  failing sweep while cancelled results wait is reached on the lookaside top
+  (`abort_twice`, `make test-lookaside-top-long`). On the inline top the same
+  case fails (`make test-top-long`), because the block ran no sweep while its
+  result stream was held after an abort.
 - Several unit tests compare against a Python reference written by the same
   designer as the RTL. The reference model, the top-level testbenches and
   the fault tests were written from the specification.
