@@ -428,9 +428,9 @@ testbench must retry a push refused because the queue is full.
        result stream for 4,000 cycles from the last push, so that the sweep
        fails and the abort waits while the MAC takes no result.
    * - ``abort_held``
-     - For ``make test-top-long``: 12 jobs at Zc 36 with EPOCH_JOBS 1. Job 0 decodes in epoch 0, job 1 is
-       its retransmission and waits at the head of the queue, and jobs 2 to
-       11 have packets of 300 beats. A lane fault on group 5 aborts epoch 0
+     - 12 jobs at Zc 36 with EPOCH_JOBS 1, run by ``make test-top-long``.
+       Job 0 decodes in epoch 0, job 1 is its retransmission and waits at the
+       head of the queue, and jobs 2 to 11 have packets of 300 beats. A lane fault on group 5 aborts epoch 0
        and cancels jobs 1 to 11. The ``held_drain`` run holds the result
        stream from the first push until the packet of job 11 has been taken,
        so the cancelled packets are drained while no result or message can
@@ -441,8 +441,9 @@ testbench must retry a push refused because the queue is full.
        ``held_drain`` run holds the result stream from the first push until
        the long packet has been taken whole.
    * - ``abort_twice``
-     - For ``make test-top-long``: 20 short jobs at Zc 36 with EPOCH_JOBS 1, of which job 1 is the
-       retransmission of job 0 and waits at the head of the queue. A lane
+     - 20 short jobs at Zc 36 with EPOCH_JOBS 1, run by ``make
+       test-top-long``. Job 1 is the retransmission of job 0 and waits at the
+       head of the queue. A lane
        fault on group 5 aborts epoch 0 and cancels jobs 1 to 19. The
        ``second_abort`` run holds the result stream from the abort message,
        pauses the LLR stream for 12,000 cycles at the first beat of the
@@ -637,10 +638,10 @@ host takes no completion entry after the first ABORT_ACK, and the second
 sweep is seen failed at cycle 8,095, when 17 results of jobs cancelled by the
 first abort have no entry and 8 of them have been written to their result
 buffers. At most eight packets wait for their entries outside the core, so at
-least nine of those results were still in the core. The host
-checks at every abort entry that each job cancelled by an earlier abort has
-had its result entry, and every job then decodes to the model's result. The
-inline run of the same case (``abort_twice/second_abort`` of ``make
+least nine of those results were still in the core. The host checks at
+every abort entry that each job cancelled by an earlier abort has had its
+result entry, and every job then decodes to the model's result. The inline
+run of the same case (``abort_twice/second_abort`` of ``make
 test-top-long``) does not reach the window, because the inline block ran no
 sweep while its result stream was held after the first abort. It is listed
 in ``dv/known_issues.txt``.

@@ -1550,10 +1550,10 @@ README), where ``lane_fault_cancel/reuse`` expects the same wait.
 
 The held result side was run on both tops, two or three runs at a time beside
 other builds at a load average of 20 to 30. In ``reject_held/held_drain``
-(``make test-top``, 22 to 33 s) the stream was held from cycle 46, and the
+(``make test-top``, 9 to 33 s) the stream was held from cycle 46, and the
 packet of 1,500 beats of the last rejected job was taken whole at cycle 2,441,
 with 13 rejected packets ending in the hold. In ``reject_held/drain`` (``make
-test-lookaside-top``, 24 to 27 s) that packet passed into the core at cycle
+test-lookaside-top``, 12 to 27 s) that packet passed into the core at cycle
 2,747 with both completion entries untaken. In ``abort_held/held_drain``
 (``make test-top-long``, 88 to 109 s) a failing sweep was seen at cycle 3,145,
 and the 11 cancelled packets were taken whole by cycle 7,006 while the
