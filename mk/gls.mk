@@ -71,7 +71,7 @@ GLS_VL_CONFIG  := $(GLS_BUILD)/tb/no_inline.vlt
 GLS_VL_BLOCKS  := $(GLS_BUILD)/tb/blocks
 GLS_BLOCK_JOBS ?= 3
 GLS_BLOCK_WRAP ?= $(GLS_BUILD_WRAP)
-GLS_BLOCKS ?= sx_shift_slice sx_np_group sx_np_array sx_store_bank sx_llr_store \
+GLS_BLOCKS ?= sx_shift_network sx_np_group sx_np_array sx_store_bank sx_llr_store \
 	sx_raterec_accum sx_intake_chunks sx_harq_stage sx_harq_pass sx_harq_ctx \
 	sx_layer_seq sx_crc_output sx_job_front
 GLS_BLOCK_FLAGS := --x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style \
