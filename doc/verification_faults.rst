@@ -483,7 +483,7 @@ faultsim`` on the same RTL. The targets are the requirements' figures.
      - 25 of 25
      - ``make test-faults`` (``zc384/sweep_signature``)
    * - sweep time at 75 % decoder load
-     - 45,873 cycles at 75.5 % decoder load
+     - 46,185 cycles at 75.7 % decoder load
      - 250,000 cycles
      - ``make test-faults`` (``sweep_load/sweep_time``)
    * - collapsed stuck-at faults of lane 9 of group 5 and its shifter slice
@@ -515,8 +515,11 @@ ran eleven: the measured sweep took 42,085 cycles at 75.4 % decoder load
 (``make test-faults``). The column test of 322 beats with its store step
 makes every grant longer: with eleven iterations the measured sweep took
 42,935 cycles at 73.9 %, outside the window, and with twelve, which the case
-now runs, 45,873 cycles at 75.5 %. A sweep of the idle decoder takes 11,219
-cycles.
+now runs, 45,873 cycles at 75.5 %. On the RTL with the registered Q RAM
+writes and sign store slices and the present layer orders the same case
+takes 46,185 cycles at 75.7 %. The measurements between them were not
+repeated, so the share of each change in the 312 cycles is not known. A
+sweep of the idle decoder takes 11,219 cycles.
 The case with six iterations has not been run with the column test of 288
 beats, so its iteration count has not been set for the 74 to 76 % range.
 

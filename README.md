@@ -302,7 +302,7 @@ Online test and repair:
 | Quantity | Measured | Target | Make target |
 |---|---|---|---|
 | groups whose real shift network and array reproduce the stored signature, spare included | 25 of 25 | 25 | `test-faults` |
-| sweep time, real units | 45,873 cycles at 75.5 % decoder load | 250,000 cycles at 75 % load | `test-faults` |
+| sweep time, real units | 46,185 cycles at 75.7 % decoder load | 250,000 cycles at 75 % load | `test-faults` |
 | collapsed stuck-at faults detected in lane 9 of group 5 and its shifter slice | 93.56 % of 6,802 | 95 % | `faultsim`, outside CI |
 | collapsed stuck-at faults detected in lane 3 of group 17 and its shifter slice | 93.53 % of 6,848 | 95 % | `faultsim`, outside CI |
 
