@@ -323,29 +323,32 @@ Synthesis estimate at the slow corner before placement, 3,000 ps clock
 core is synthesized hierarchically: each unique module is mapped once (the
 400 lanes are one `sx_np_lane`) and OpenSTA times the stitched netlist, so
 paths that cross unit boundaries are timed too. Both tops were synthesized
-on fa0d56a, and both again on 9e349be, which adds the registered
-store, LLR reader and result writer macro addresses and the kept leg-mode
-flops. Neither run has the RTL of this README: the array's registered Q RAM
-and sign store enables and store step, the per-position shifter slices, the layer-order
-choice and the packet report of the intake came later and have not been
-synthesized. Every run meets the clock with no failing endpoint:
+on 1ad0e25, whose RTL is the RTL of this README, and earlier on 9e349be and
+fa0d56a. Every run meets the clock with no failing endpoint, and no net of
+either top drives more than eight macro input pins (`macro_fanout.rpt`):
 
 | Top, commit | Cells | Flops | Macros | Area (µm²) | Worst slack (ps) | Register to register (ps) | Make target, run time |
 |---|---|---|---|---|---|---|---|
+| `sx_ldpc_inline`, 1ad0e25 | 1,678,710 | 168,364 | 527 | 425,870 | 514.8 | 606.0 | `make synth UNIT=sx_ldpc_inline`; Yosys 24 min at 2.4 GB, OpenSTA 211 s at 6.4 GB |
 | `sx_ldpc_inline`, 9e349be | 1,783,927 | 168,113 | 527 | 435,372 | 493.1 | 493.1 | `make synth UNIT=sx_ldpc_inline`; Yosys 20 min at 2.3 GB, OpenSTA 215 s at 6.7 GB |
 | `sx_ldpc_inline`, fa0d56a | 1,782,707 | 167,633 | 527 | 435,020 | 493.1 | 493.1 | `make synth UNIT=sx_ldpc_inline`; Yosys 28 min at 2.3 GB, OpenSTA 234 s at 6.6 GB |
+| `sx_ldpc_lookaside`, 1ad0e25 | 1,794,245 | 182,603 | 551 | 447,823 | 19.9 | 736.9 | `make synth UNIT=sx_ldpc_lookaside`; Yosys 25 min at 2.5 GB, OpenSTA 218 s at 6.8 GB |
 | `sx_ldpc_lookaside`, 9e349be | 1,897,765 | 182,352 | 551 | 456,812 | 19.9 | 490.0 | `make synth UNIT=sx_ldpc_lookaside`; Yosys 25 min at 2.4 GB, OpenSTA 233 s at 7.1 GB |
 | `sx_ldpc_lookaside`, fa0d56a | 1,899,238 | 181,782 | 552 | 456,965 | 19.9 | 493.1 | `make synth UNIT=sx_ldpc_lookaside`; Yosys 30 min at 2.4 GB, OpenSTA 242 s at 7.0 GB |
 
-The worst register-to-register path of both tops on fa0d56a, and of the
-inline top on 9e349be, runs from the array's group-test beat register (`test_beat`) to the read enable of the Q RAM
-macros, which one gate drove to all 69 macros on fa0d56a. Each of the
-twelve slices of the Q RAM now registers its own read and write enables
-and addresses, fed a cycle early; the tops have not been synthesized since. The worst path of the
-lookaside top runs from `apb_paddr[0]` through the ring registers' address
-decode and the core's register decode to `apb_pslverr`, port to port within
-the 1,200 ps input and output budgets of `syn/constraint.sdc`. The inline
-top's worst port path (`apb_penable` to `apb_pslverr`) has 514.8 ps.
+On 1ad0e25 the worst register-to-register path of both tops runs from a
+rate-recovery register (`fill_buffer` in the inline top, `tail_busy` in the
+lookaside top) into the chunk store of the LLR intake. The path that
+limited the runs of fa0d56a and 9e349be, from the array's group-test beat
+register to the read enable of all 69 Q RAM macros, is gone, because each of
+the twelve Q RAM slices registers its own enables and addresses a cycle
+early. The worst path of the lookaside top runs from `apb_paddr[0]` through
+the ring registers' address decode and the core's register decode to
+`apb_pslverr`, port to port within the 1,200 ps input and output budgets of
+`syn/constraint.sdc`. The inline top's worst path is its port path from
+`apb_penable` to `apb_pslverr` (514.8 ps). The combine pass now adds the
+intake-buffer word and the slot RAM beat as they leave their macros, and
+the combiner's worst endpoint in the inline top has 1,256.1 ps of slack.
 
 The units in the stitched netlists (cells, flops, macros and area from the
 inline run for the core, from the lookaside run for the lookaside units; a
@@ -353,32 +356,29 @@ unit's slack includes the instances below it):
 
 | Unit | Cells | Flops | Macros | Area (µm²) | Slack, inline top (ps) | Slack, lookaside top (ps) |
 |---|---|---|---|---|---|---|
-| sx_job_front | 71,253 | 12,867 | 9 | 12,531 | 999.3 | 644.5 |
-| sx_llr_intake | 106,117 | 13,975 | 0 | 13,858 | 839.4 | 791.8 |
-| sx_rate_recovery | 167,621 | 14,004 | 64 | 37,406 | 1,066.3 | 1,091.6 |
-| sx_harq_combiner | 184,177 | 28,104 | 36 | 34,550 | 1,222.1 | 1,201.7 |
-| sx_llr_store | 95,104 | 8,592 | 252 | 80,607 | 1,952.5 | 1,952.5 |
-| sx_layer_seq | 61,313 | 5,736 | 0 | 7,372 | 2,146.0 | 2,112.8 |
-| sx_shift_network | 369,565 | 22,736 | 0 | 42,164 | 2,005.5 | 2,001.0 |
-| sx_np_array | 651,424 | 51,286 | 162 | 195,222 | 493.1 | 493.1 |
-| sx_crc_output | 60,630 | 8,820 | 4 | 9,400 | 1,572.0 | 1,755.6 |
-| sx_online_test | 15,433 | 1,505 | 0 | 1,900 | 1,956.3 | 1,924.7 |
+| sx_job_front | 71,372 | 12,899 | 9 | 12,555 | 1,018.5 | 676.8 |
+| sx_llr_intake | 106,105 | 13,980 | 0 | 13,884 | 606.0 | 736.9 |
+| sx_rate_recovery | 169,652 | 13,696 | 64 | 37,406 | 1,307.0 | 1,339.2 |
+| sx_harq_combiner | 183,305 | 27,638 | 36 | 34,332 | 1,256.1 | 1,273.5 |
+| sx_llr_store | 95,821 | 9,048 | 252 | 80,901 | 1,952.5 | 1,952.5 |
+| sx_layer_seq | 63,328 | 5,736 | 0 | 7,581 | 1,948.1 | 1,925.9 |
+| sx_shift_network | 255,286 | 22,760 | 0 | 31,980 | 2,103.9 | 2,103.9 |
+| sx_np_array | 657,355 | 52,274 | 162 | 195,891 | 1,508.1 | 1,621.7 |
+| sx_crc_output | 60,722 | 8,820 | 4 | 9,410 | 1,572.3 | 1,757.3 |
+| sx_online_test | 15,694 | 1,505 | 0 | 1,921 | 1,974.7 | 1,932.6 |
 | sx_front_ring_regs | 2,082 | 338 | 0 | 288 | not in this top | 938.2 |
 | sx_front_ring | 11,607 | 1,916 | 0 | 1,531 | not in this top | 732.7 |
-| sx_intake_dma | 22,442 | 3,766 | 16 | 7,465 | not in this top | 793.3 |
-| sx_out_dma | 44,027 | 8,026 | 9 | 8,638 | not in this top | 779.4 |
-| sx_host_arbiter | 2,765 | 103 | 0 | 245 | not in this top | 1,423.0 |
+| sx_intake_dma | 22,579 | 3,790 | 16 | 7,471 | not in this top | 793.3 |
+| sx_out_dma | 44,429 | 8,092 | 8 | 8,416 | not in this top | 779.4 |
+| sx_host_arbiter | 2,765 | 103 | 0 | 245 | not in this top | 1,423.3 |
 
-In the lookaside run the array maps to 687,199 cells against 651,424 in the
+In the lookaside run the array maps to 691,178 cells against 657,355 in the
 inline run, and every other core unit within 1.5 %; the difference was not
-traced. The netlist of aa88944, whose RTL differs from fa0d56a only in the
-shift network's load decode, timed again with `SYN_TIMING_ONLY=1`, gives
-1,780,632 cells and the same 493.1 ps. The check-store enable and address
-of the node-processor array are registered beside each slice of three macro
-columns, formed a cycle early from phase-1 fields that the sequencer gives
-two cycles ahead, and each group registers its column index and slot. The Q
-RAM and the sign store now register their enables and addresses per slice of
-macros in the same way (see the macro fan-out paragraph below).
+traced. The check-store, Q RAM and sign-store enables and addresses of the
+node-processor array are registered beside each slice of macros, formed a
+cycle early from fields that the sequencer gives ahead of time, and each
+group registers its column index and slot (see the macro fan-out paragraph
+below).
 
 Every synthesis run lists the drivers of more than eight macro input pins
 (`macro_fanout.rpt`). The store now splits each macro group into parts of at
@@ -597,17 +597,14 @@ summary:
   close.
 - The layer-order ROM holds 150,366 bits in gates with the gapped orders.
 - The worst path of the lookaside top (an APB input to `apb_pslverr`, port
-  to port) has 19.9 ps of margin within the port budgets, and the worst
-  register-to-register path of both tops (493.1 ps) drove the read enable
-  of all 69 Q RAM macros from one gate (`make synth` on fa0d56a, before
-  placement). That enable is now registered beside each of the twelve
-  Q RAM macro slices, fed a cycle early from the sequencer, and the full
-  tops have not been synthesized with it. The path from the array's done
-  registers through the sequencer into those enable registers has
-  2,383.7 ps of slack before placement in the inline top with the other
-  units left out as black boxes.
-- No unit has a net into more than eight macro pins in its own synthesis
-  (`make synth` of the rate recovery, the combiner and the array).
+  to port) has 19.9 ps of margin within the port budgets (`make synth
+  UNIT=sx_ldpc_lookaside` on 1ad0e25, before placement). The worst
+  register-to-register paths of both tops (606.0 ps inline, 736.9 ps
+  lookaside) run from the rate recovery into the intake's chunk store, and
+  no net of either top drives more than eight macro pins. The combine pass
+  adds the intake-buffer word and the slot RAM beat as they leave their
+  macros, a path across two units that only a layout of both would time
+  with wires.
 - Every first-stage select and load of the shift network leaves a register
   of its own group in both modes, and the sweep engine gives the group
   test's steering fields a cycle ahead from registers. The lane keeps 123
