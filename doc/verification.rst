@@ -498,45 +498,24 @@ built, ``make test-soak-short`` took 88 s of wall time on the 8 cores at a
 load average of 8 to 12 from other work, including about 10 s of case
 generation, and its runs took 70, 81 and 70 s.
 
-``make test-soak-inline`` has been run on the whole inline list with the
-MAC model that retries refused pushes: 60 runs with 3,909 jobs and 4,154
-code blocks in their cases, counted once per case. 59 runs passed, with no
-result compared wrong and no push waiting past its retry limit.
-``soak1116/shift_limited/mixed2`` has no result: it was stopped on the first
-build to free a slot and, run again on a third build (the testbench as
-committed), was stopped after 797 s, where the other two cases of its line
-took 75 and 136 s. Its buffered output reaches the commit of epoch 3 at
-cycle 49,337, after the abort at cycle 10,048. On the RTL with the handle
-rule (a handle stays in use until the intake has taken its packet), the
-line ``soak1116`` was run again through ``dv/tb/run_cases.py`` with the
-arguments of the target on the testbench of the CI run, and its three
-cases passed, ``mixed2`` in 128 s. The runs went through ``dv/tb/run_cases.py`` with the
-arguments of the target, on cases written once by its generator, two or
-three at a time on 8 cores at a load average of 8 to 37, and took 58 to
-545 s each. The list was reordered so that the eight lines with the 17 runs
-that used to stop at a refused push came first, and they all pass now.
-``soak1117``, ``soak1118`` and ``wide1120`` ran on a second build whose
-closing checks also wait for packets drained after their results, and
-``soak1117`` passed on both builds. The first build checked the stream at
-the last result, which no run failed.
+``make test-soak-inline`` was run on the whole inline list on the RTL of
+6d023b3, where a handle stays in use until the LLR intake has taken its job's
+whole packet. All 60 runs passed, with 3,909 jobs and 4,154 code blocks in
+their cases, counted once per case. No result was compared wrong, no run hung
+and no push waited past its retry limit. The target ran as written with
+``SOAK_JOBS=2`` and took 7,044 s of wall time: 6 minutes for the testbench
+build, 11 minutes for case generation and 100 minutes for the runs, which
+took 57 to 532 s each (12,368 s between them). The load average of the
+machine was 8 to 36 from other work, and the lookaside target ran beside it
+on one worker. ``soak1116/shift_limited/mixed2``, which was stopped after
+797 s without a result on the RTL before the handle rule, passed in 64 s.
 
-Over the 59 runs, 78 pushes were refused (480 refused writes of JOB_PUSH),
-each while the cancelled job in its handle still had its packet on
-``s_llr``, and the longest was taken 837 cycles after its first refusal.
-The block took 291 pushes in the 59 runs while the job that held the handle before
-still had its packet on ``s_llr``. The interface allows this once every
-unit, the LLR intake included, has taken that job, and the intake takes
-queued jobs ahead of their packets. In the ``abort`` suite of ``make
-test-top`` the handles of job 1, whose packet has 3,000 beats, and of
-jobs 2 and 3 behind it are taken again while that packet is drained, and
-the push into handle 4 is refused until it ends.
-
-These runs were made before the handle rule changed. A handle now stays in
-use until the LLR intake has taken its job's whole packet, so the block
-refuses such pushes and the MAC retries them. The full inline list was not
-run again after that change; the short list and the ``abort`` suite run on
-it in ``make test``.
-
+39 runs had aborts, 48 in all. 144 pushes were refused (828 refused writes
+of JOB_PUSH), 132 of them while the cancelled job in the handle still had its
+packet on ``s_llr``, and the longest was taken 1,017 cycles after its first
+refusal. No push was taken while the job that held the handle before still
+had its packet on ``s_llr``. On the RTL before the handle rule, 59 runs of the
+same list took 291 such pushes, which the interface allowed then.
 
 The lookaside list was run again, whole, after the host model was changed to
 take completion entries while it waits for RING_TAIL after an abort entry and

@@ -177,19 +177,18 @@ Working and tested (`make test` unless noted):
   scoreboard twins on (`test-raterec-sweep`): 570,000 jobs, every code
   block handed over and compared equal, none stalled;
 - random soak runs of both tops on seeds of their own (`make test-soak`,
-  outside CI). The inline list has 60 runs with 3,909 jobs and 4,154 code
-  blocks in their cases. 59 pass with the MAC model retrying refused
-  pushes (`make test-soak-inline`), with no result compared wrong and no
-  push waiting past its limit; `soak1116/shift_limited/mixed2` was stopped
-  after 797 s without a result, and its line passes in 128 s and less on
-  the RTL with the handle rule below. The 40 lookaside
+  outside CI). On the RTL of 6d023b3, where a handle stays in use until the
+  LLR intake has taken its job's whole packet, all 60 inline runs of
+  `make test-soak-inline` pass, with 3,909 jobs and 4,154 code blocks in
+  their cases, 48 aborts and 144 refused pushes that the MAC model retried.
+  No result was compared wrong, no run hung and no push waited past its
+  limit. `soak1116/shift_limited/mixed2`, which had no result before the
+  handle rule, passes in 64 s. The 40 lookaside
   runs of `make test-soak-lookaside` all pass, with 2,532 jobs and 2,778
   code blocks, aborts and the wait for RING_TAIL included (run through
   `dv/tb/run_cases.py` with the target's arguments, see
-  `doc/verification.rst`). No result was compared wrong. These runs were
-  made on the RTL before the handle rule of the job queue changed (a
-  handle now stays in use until the intake has taken its job's whole LLR
-  packet), and were not repeated on it. The short inline list of
+  `doc/verification.rst`). No result was compared wrong. These lookaside runs
+  were made on the RTL before the handle rule. The short inline list of
   `make test` has 3 runs with 120 jobs and 174 code blocks
   (`test-soak-short`), and three short lookaside soak runs with aborts,
   spare repair and half width, 14 jobs each, are part of
@@ -652,10 +651,8 @@ summary:
   run that hung (`soak2107/half_high/mixed0`) passes since the host model
   takes completion entries while it waits for RING_TAIL after an abort
   entry, as the interface now asks, and all 40 lookaside soak runs pass.
-  The full soak lists ran before the handle rule changed and were not
-  repeated after it, apart from the line of
-  `soak1116/shift_limited/mixed2`, which had no result before and passes;
-  the short lists of `make test` run on it.
+  The inline list was run again whole on 6d023b3 with the handle rule and
+  passes. The lookaside list ran before the handle rule changed.
 - Coverage: the cover point of a lane failing inside an epoch after the
   spare is taken is hit by one lookaside run only, and cover points stop
   counting while a shifter fault has the assertions turned off.
