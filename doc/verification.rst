@@ -496,7 +496,9 @@ reused after the abort. The target runs them three at a
 time with a wall-clock limit of 900 s each. With the testbench already
 built, ``make test-soak-short`` took 88 s of wall time on the 8 cores at a
 load average of 8 to 12 from other work, including about 10 s of case
-generation, and its runs took 70, 81 and 70 s.
+generation, and its runs took 70, 81 and 70 s. On 6d023b3, beside the
+lookaside soak, ``make test-soak-short SOAK_SHORT_JOBS=2`` passed all three
+runs in 155 s of wall time, and they took 80, 95 and 67 s.
 
 ``make test-soak-inline`` was run on the whole inline list on the RTL of
 6d023b3, where a handle stays in use until the LLR intake has taken its job's
@@ -517,20 +519,19 @@ refusal. No push was taken while the job that held the handle before still
 had its packet on ``s_llr``. On the RTL before the handle rule, 59 runs of the
 same list took 291 such pushes, which the interface allowed then.
 
-The lookaside list was run again, whole, after the host model was changed to
-take completion entries while it waits for RING_TAIL after an abort entry and
-the closing checks of every job, handle and port were added. The lines ran in
-the order of their risk, the lane-fault and cancellation lines first, through
-``dv/tb/run_cases.py`` with the arguments of ``make test-soak-lookaside`` on
-one build, on two workers and then on one, beside other builds at a load
-average of 20 to 40. All 40 runs passed, with 2,532 jobs and 2,778 code
-blocks counted once per case, and the runs took 7,654 s of wall time between
-them (68 to 522 s each). No result was compared wrong. 13 runs had aborts,
-16 in all, and in 12 of the 16 waits for RING_TAIL the host took entries
-(up to 27) before it could write ABORT_ACK. ``soak2107/half_high/mixed0``,
-which hung before, passed in 153 s with two aborts and 25 entries taken
-during each wait. The inline half of ``make test-soak`` was not part of
-this run.
+``make test-soak-lookaside`` was run on the whole lookaside list on the same
+RTL, with the host model that takes completion entries while it waits for
+RING_TAIL after an abort entry. All 40 runs passed, with 2,532 jobs and 2,778
+code blocks counted once per case, every job released and compared with the
+model, no entry lost and no run hung. The target ran as written with
+``SOAK_JOBS=1``, so that it fitted beside the two inline workers, and took
+7,415 s of wall time: 13 minutes for the testbench build, 7 minutes for case
+generation and 103 minutes for the runs, which took 58 to 644 s each
+(6,167 s between them). 13 runs had aborts, 16 in all, and in 9 of them the
+host took completion entries (173 in all) while it waited for RING_TAIL
+before it could write ABORT_ACK. ``soak2107/half_high/mixed0``, which hung
+on the host model before that change, passed in 105 s with two aborts and 48
+entries taken during the two waits.
 
 Progress of the lookaside rings
 -------------------------------

@@ -183,12 +183,13 @@ Working and tested (`make test` unless noted):
   their cases, 48 aborts and 144 refused pushes that the MAC model retried.
   No result was compared wrong, no run hung and no push waited past its
   limit. `soak1116/shift_limited/mixed2`, which had no result before the
-  handle rule, passes in 64 s. The 40 lookaside
-  runs of `make test-soak-lookaside` all pass, with 2,532 jobs and 2,778
-  code blocks, aborts and the wait for RING_TAIL included (run through
-  `dv/tb/run_cases.py` with the target's arguments, see
-  `doc/verification.rst`). No result was compared wrong. These lookaside runs
-  were made on the RTL before the handle rule. The short inline list of
+  handle rule, passes in 64 s. All 40 lookaside runs of
+  `make test-soak-lookaside` pass on the same RTL, with 2,532 jobs and
+  2,778 code blocks, 16 aborts and the wait for RING_TAIL included. No
+  result was compared wrong and no run hung. The inline target took
+  7,044 s of wall time on two workers and the lookaside target 7,415 s on
+  one, builds and case generation included (see `doc/verification.rst`).
+  The short inline list of
   `make test` has 3 runs with 120 jobs and 174 code blocks
   (`test-soak-short`), and three short lookaside soak runs with aborts,
   spare repair and half width, 14 jobs each, are part of
@@ -650,9 +651,8 @@ summary:
 - Soak (`make test-soak`, outside CI): the lookaside
   run that hung (`soak2107/half_high/mixed0`) passes since the host model
   takes completion entries while it waits for RING_TAIL after an abort
-  entry, as the interface now asks, and all 40 lookaside soak runs pass.
-  The inline list was run again whole on 6d023b3 with the handle rule and
-  passes. The lookaside list ran before the handle rule changed.
+  entry, as the interface now asks. Both full lists were run again on
+  6d023b3 with the handle rule, and all 100 runs pass.
 - Coverage: the cover point of a lane failing inside an epoch after the
   spare is taken is hit by one lookaside run only, and cover points stop
   counting while a shifter fault has the assertions turned off.
