@@ -460,22 +460,20 @@ between parts are not timed by a layout.
 
 Gate-level simulation (`make gls`, outside CI, hierarchical netlists of the
 full core with behavioural models of the two RAM macros): a BG1 and a BG2
-case at Zc 36, two jobs each, decode on the netlist of fa0d56a (1,782,707
-cells) through the top-level testbench and match the model
-(`make gls-decode`, 61 s and 51 s for the two runs beside a CI run), and
-so do they on the netlist of 9e349be (1,783,927 cells, 43 s and 40 s),
-whose macro models also match their flop versions (`make gls-models`).
-Verilator builds the netlist as 13 blocks, each verilated and compiled on
-its own (`dv/gls/split_blocks.py`, 15 minutes for the blocks two at a time,
-at most 1.9 GB a step, then 7.3 minutes for the top). Started from X in
-Icarus, the same netlist leaves reset with every control output known and
-reads back the ID register (`make gls-reset`, 14 of 14 checks, compile
-124 s at 8.8 GB, each run about 2 minutes at 3.3 GB), as the netlist of
-aa88944 did before. The macro models match the RAM wrappers' flop versions
-over 20,000 random cycles (`make gls-models`, on fa0d56a). Neither netlist
-has the RTL of this README (see the synthesis above), and `make gls-reset`
-has not been run on the netlist of 9e349be. The runs are zero-delay and
-check the netlist at its ports only.
+case at Zc 36, two jobs each, decode on the netlist of 1ad0e25 (1,678,710
+cells, the RTL of this README) through the top-level testbench and match
+the model (`make gls-decode`, 18 s and 16 s), as they did on the netlists of
+fa0d56a and 9e349be. Verilator builds the netlist as 13 blocks, each
+verilated and compiled on its own (`dv/gls/split_blocks.py`, 820 s for the
+blocks two at a time, at most 3.2 GB a step for the shift network, then 74 s
+for the top). The shift network is one block, because its slices are one
+module per position. Started from X in Icarus, the same netlist leaves
+reset with every control output known and reads back the ID register
+(`make gls-reset`, 14 of 14 checks, compile 133 s at 8.7 GB, the two runs
+103 s and 99 s at 3.1 GB). The macro models match the RAM wrappers' flop
+versions over 20,000 random cycles (`make gls-models`, on 9e349be; the
+wrappers have not changed since). The runs are zero-delay and check the
+netlist at its ports only.
 
 Coverage and proofs (in CI):
 
@@ -630,12 +628,8 @@ summary:
   unit are prepared but have no layout. At BC the flow warns that three arcs of
   the fast library are missing from the slow one.
 - Gate-level simulation (`make gls`): the decode and the reset-from-X
-  check pass on the netlist of fa0d56a, and the decode on that of 9e349be.
-  No netlist of the RTL of this README (the array's store step and
-  registered Q RAM read enable, the per-position slices, the layer-order
-  choice and the intake's packet report) has been synthesized or
-  simulated. The runs are zero-delay and check the netlist at its ports
-  only.
+  check pass on the netlist of 1ad0e25, the RTL of this README. The runs
+  are zero-delay and check the netlist at its ports only.
 - Formal (`make formal`): the rate-recovery invariant is proved for listed
   jobs plus simulated exhaustively at small Zc, not proved for every job.
   The saturated sum at every position and the count at every rank hold for
