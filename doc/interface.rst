@@ -712,6 +712,13 @@ is given to the test engine. A sweep also starts whenever an epoch has
 drained and no sweep is running, so the last epoch of a burst of jobs commits
 without further jobs, and it runs at once when the decoder is idle.
 
+A sweep starts for one of three reasons only: an epoch has drained and
+waits for its commit, the decoder has been busy for SWEEP_FORCE cycles, or
+you wrote CTRL.SWEEP_NOW. No sweep starts while an abort is in progress.
+While no sweep runs, the test engine tests no group, even when the decoder
+is idle, for example while a started job waits for its LLRs and no epoch
+has drained.
+
 .. list-table::
    :header-rows: 1
 
