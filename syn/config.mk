@@ -133,8 +133,12 @@ endif
 # per RAM row, because the macro placer spread the 126 macros of the whole
 # bank part over its die. The die is made larger than the shared setting
 # gives, so that the part's 2,600 ports take about half of its pin slots.
+# Hold repair keeps a 30 ps margin, because the first attempt ended 11.6 ps
+# short of hold at BC after routing, on a scatter test-data register into the
+# write data of a macro.
 ifeq ($(SX_PNR_NICKNAME),sx_store_group_part)
 export CORE_UTILIZATION    = 25
+export HOLD_SLACK_MARGIN   = 30
 export MACRO_PLACEMENT_TCL = $(SX_SYN_DIR)/pnr_macro_rows.tcl
 export SX_MACRO_COLUMNS    = 5
 export SX_MACRO_CHANNEL    = 12
