@@ -1957,16 +1957,16 @@ floorplan (``PNR_STEP=floorplan``).
      - 5.4 GB
      - passed
    * - ``sx_store_group_part``
-     - 8,358
+     - 8,509
      - 10
-     - 796 and 2,809 of macros
+     - 807 and 2,809 of macros
      - 13,548
-     - 813.6 / 1,263.0
-     - 18.3 / -11.6
+     - 816.5 / 1,266.1
+     - 30.1 / 5.7
      - 0
-     - 42 min
-     - 6.1 GB
-     - failed hold at BC (first attempt)
+     - 68.5 min over two runs
+     - 5.75 GB
+     - passed at the second attempt (30 ps hold margin)
    * - ``sx_raterec_walk_part``
      - 17,072 after synthesis
      - 0
@@ -2164,9 +2164,17 @@ with the current SDC, on the RTL of this document) routed every net with no
 router DRC violation in 42 minutes at a peak of 6.1 GB, and meets setup by
 813.6 ps at WC and 1,263.0 ps at BC. It fails hold at BC by 11.6 ps, from a
 test-data register of the scatter (``test_data_q[38]``) into the write data
-of a macro of the group's second RAM part, and holds by 18.3 ps at WC. The
-next step is a hold margin for the part's repair (``HOLD_SLACK_MARGIN``), so
-that the repair keeps the BC corner clear after routing.
+of a macro of the group's second RAM part, and holds by 18.3 ps at WC.
+
+The second layout keeps a hold margin of 30 ps in repair
+(``HOLD_SLACK_MARGIN`` in the part's block of ``syn/config.mk``), on the RTL
+of 6d023b3. Its detailed routing was killed by the kernel's out-of-memory
+handler beside two other layouts and was continued with ``make pnr-resume
+PNR_UNIT=sx_store_group_part``. It routes every net with no router DRC
+violation and passes ``make pnr-check``, with setup slack of 816.5 ps at WC
+and 1,266.1 ps at BC and hold slack of 30.1 ps at WC and 5.7 ps at BC. The
+two runs took 68.5 minutes together, 25 minutes of them in the killed
+routing, at a peak of 5.75 GB.
 
 The layer walk part routed in eight iterations (6,497, 2,494, 2,381, 118, 6,
 1, 1 and 0 violations), which took 89 minutes at a peak of 5.6 GB with the

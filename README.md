@@ -403,39 +403,41 @@ layout before the store group part ran with the earlier SDC of 59ba27d,
 whose minimum input delay was counted from the ideal clock edge. The maximum
 delays and the port budgets are the same in both.
 
-| Unit or part | Stands for | Cells | Macros | Setup WC / BC (ps) | Hold WC / BC (ps) | Router DRC | Run time, peak memory | Result |
-|---|---|---|---|---|---|---|---|---|
-| `sx_online_test` | the whole unit | 13,157 | 0 | 1,138.6 / 1,481.1 | 33.4 / 48.9 | 0 | 48 min, 6.2 GB | passes (RTL before the 288-beat group test) |
-| `sx_np_lane` | 1 of the 400 lanes of `sx_np_array` | 1,702 | 0 | 254.1 / 444.9 | 54.3 / 34.9 | 0 | 12 min, 1.6 GB | passes |
-| `sx_np_group_part` | 1 of the 25 groups of `sx_np_array` with its share of the check store | 25,861 | 4 | 52.0 / 348.5 | 73.2 / 33.5 | 0 | 156 min, 13.1 GB | passes (third attempt with `PNR_CORES=6`, no other layout or full-core synthesis beside it; earlier SDC) |
-| `sx_shift_group_part` | 1 of the 25 groups of `sx_shift_network` | 9,525 | 0 | 1,066.6 / 1,452.0 | 50.5 / 75.6 | 0 | 34 min, 7.4 GB | passes (RTL before the per-group select registers) |
-| `sx_store_bank_part` | 1 of the 2 banks of `sx_llr_store` | 18,997 | 126 | not reached | not reached | not reached | 50 min and 81 min | stopped twice in detailed placement |
-| `sx_store_group_part` | 1 of the 13 macro groups of a bank of `sx_llr_store`, with its share of the scatter | 8,358 | 10 | 813.6 / 1,263.0 | 18.3 / -11.6 | 0 | 42 min, 6.1 GB | fails hold at BC by 11.6 ps, from a scatter test-data register to a macro's write data (first attempt, current SDC) |
-| `sx_seq_walk_part` | the layer walk and base-graph ROM of `sx_layer_seq` | 8,358 | 0 | 75.9 / 362.2 | 73.0 / 48.4 | 0 | 109 min, 5.5 GB | passes |
-| `sx_out_sender_part` | the sender and payload buffer of `sx_crc_output` | 9,564 | 4 | 114.2 / 378.1 | 20.0 / 7.0 | 0 | 45 min, 4.6 GB | passes |
-| `sx_front_deliver_part` | the job delivery and job table of `sx_job_front` | 12,777 | 6 | 1,342.3 / 1,562.5 | 46.5 / 51.6 | 0 | 47 min, 5.7 GB | passes |
-| `sx_front_calc_part` | the first three stages of the job calculator of `sx_job_front` | 6,889 | 0 | 1,354.9 / 1,590.3 | 59.7 / 44.9 | 0 | 17 min, 3.0 GB | passes |
-| `sx_llr_intake_part` | `sx_llr_intake` with one of its eight LLR bit planes | 20,626 | 0 | 367.5 / 483.3 | 56.6 / 46.5 | 0 | 61 min, 8.2 GB | passes (second attempt, 25 % utilization) |
-| `sx_raterec_setup` | the job setup of `sx_rate_recovery` | 5,023 | 0 | 1,426.9 / 1,630.5 | 55.1 / 26.6 | 0 | 28 min, 4.9 GB | passes |
-| `sx_raterec_accum_part` | the accumulation of `sx_rate_recovery` at 4 lanes a word (`WORD_LANES`, 64 in the product) | 17,927 | 8 | 477.3 / 1,194.6 | 46.7 / 19.9 | 0 | 53 min, 7.0 GB | passes (the part at 4 lanes, before 16) |
-| `sx_raterec_accum_part` | the accumulation at 16 lanes a word, with four of the six mux stages of its rotates | 41,667 after synthesis | 16 | not run | not run | not run | not run | prepared, not run |
-| `sx_raterec_walk_part` | the job setup and row walk of `sx_rate_recovery`, with a registered stand-in for the accumulation | 17,072 after synthesis | 0 | not run | not run | not run | not run | written, not run |
-| `sx_harq_plan_part` | the planner of `sx_harq_combiner` | 14,599 | 0 | 246.1 / 438.4 | 30.7 / 47.3 | 0 | 51 min, 5.8 GB | passes |
-| `sx_harq_stage_part` | the column staging of `sx_harq_combiner`, one bit plane, with the pass's staging queue | 21,522 | 0 | 292.4 / 459.1 | 45.1 / 50.9 | 0 | 61 min, 6.7 GB | passes |
-| `sx_harq_ctx_part` | the context table of `sx_harq_combiner`, the lower 128 of its 256 slots | 17,703 | 6 | 33.5 / 317.9 | 35.2 / 13.8 | 0 | 50 min, 6.8 GB | passes |
-| `sx_harq_pass_part` | the combine pass of `sx_harq_combiner`, 16 of its 64 LLR lanes | 14,624 | 0 | 42.6 / 336.7 | 23.2 / 31.0 | 0 | 30 min, 5.4 GB | passes |
-| `sx_sb_dma_part` | the whole soft-buffer DMA of `sx_harq_combiner` | 19,774 after synthesis | 24 | not reached | -326.3 before hold repair | not reached | 6 min and 6 min | stopped twice in clock tree synthesis (macro placement, then the hold-buffer limit); a third attempt with macros placed by hand and the current SDC is prepared, not run |
-| `sx_lookaside_front_part` | `sx_front_ring_regs`, `sx_front_ring` and `sx_host_arbiter` of the lookaside top | 13,708 | 0 | 16.2 / 323.1 | 38.3 / 48.3 | 0 | 35 min, 5.5 GB | passes (second attempt, 30 % utilization, 50 ps repair margin) |
-| `sx_intake_dma_part` | `sx_intake_dma` with a job queue of 8 | 20,345 | 16 | 442.0 / 529.2 | 48.5 / 8.4 | 0 | 61 min, 8.9 GB | passes (second attempt, hold-buffer limit raised to 50 %) |
-| `sx_out_dma_part` | `sx_out_dma` with 4 queued jobs, completion slots and bursts | 23,868 after synthesis | 9 | not run | not run | not run | not run | prepared with macros placed by hand, not run |
-| `sx_out_gather` | the gather of `sx_crc_output`, whole | 22,865 after synthesis | 0 | not run | not run | not run | not run | not run |
-| `sx_layer_rom` | the layer-order ROM of `sx_layer_seq`, whole | 25,960 after synthesis | 0 | not run | not run | not run | not run | not run |
+| Unit or part | Stands for | Cells | Macros | Area, cells / macros (µm²) | Setup WC / BC (ps) | Hold WC / BC (ps) | Router DRC | Run time, peak memory | Result |
+|---|---|---|---|---|---|---|---|---|---|
+| `sx_online_test` | the whole unit | 13,157 | 0 | 1,708 / 0 | 1,138.6 / 1,481.1 | 33.4 / 48.9 | 0 | 48 min, 6.2 GB | passes (RTL before the 288-beat group test) |
+| `sx_np_lane` | 1 of the 400 lanes of `sx_np_array` | 1,702 | 0 | 209 / 0 | 254.1 / 444.9 | 54.3 / 34.9 | 0 | 12 min, 1.6 GB | passes |
+| `sx_np_group_part` | 1 of the 25 groups of `sx_np_array` with its share of the check store | 25,861 | 4 | 3,107 / 6,224 | 52.0 / 348.5 | 73.2 / 33.5 | 0 | 156 min, 13.1 GB | passes (third attempt with `PNR_CORES=6`, no other layout or full-core synthesis beside it; earlier SDC) |
+| `sx_shift_group_part` | 1 of the 25 groups of `sx_shift_network` | 9,525 | 0 | 1,226 / 0 | 1,066.6 / 1,452.0 | 50.5 / 75.6 | 0 | 34 min, 7.4 GB | passes (RTL before the per-group select registers) |
+| `sx_store_bank_part` | 1 of the 2 banks of `sx_llr_store` | 18,997 | 126 | not reached | not reached | not reached | not reached | 50 min and 81 min | stopped twice in detailed placement |
+| `sx_store_group_part` | 1 of the 13 macro groups of a bank of `sx_llr_store`, with its share of the scatter | 8,509 | 10 | 807 / 2,809 | 816.5 / 1,266.1 | 30.1 / 5.7 | 0 | 68.5 min over two runs, 5.75 GB | passes (second attempt, 30 ps hold margin, RTL of 6d023b3; detailed routing resumed once after an out-of-memory kill) |
+| `sx_seq_walk_part` | the layer walk and base-graph ROM of `sx_layer_seq` | 8,358 | 0 | 939 / 0 | 75.9 / 362.2 | 73.0 / 48.4 | 0 | 109 min, 5.5 GB | passes |
+| `sx_out_sender_part` | the sender and payload buffer of `sx_crc_output` | 9,564 | 4 | 1,293 / 1,124 | 114.2 / 378.1 | 20.0 / 7.0 | 0 | 45 min, 4.6 GB | passes |
+| `sx_front_deliver_part` | the job delivery and job table of `sx_job_front` | 12,777 | 6 | 1,709 / 1,685 | 1,342.3 / 1,562.5 | 46.5 / 51.6 | 0 | 47 min, 5.7 GB | passes |
+| `sx_front_calc_part` | the first three stages of the job calculator of `sx_job_front` | 6,889 | 0 | 1,038 / 0 | 1,354.9 / 1,590.3 | 59.7 / 44.9 | 0 | 17 min, 3.0 GB | passes |
+| `sx_llr_intake_part` | `sx_llr_intake` with one of its eight LLR bit planes | 20,626 | 0 | 2,664 / 0 | 367.5 / 483.3 | 56.6 / 46.5 | 0 | 61 min, 8.2 GB | passes (second attempt, 25 % utilization) |
+| `sx_raterec_setup` | the job setup of `sx_rate_recovery` | 5,023 | 0 | 758 / 0 | 1,426.9 / 1,630.5 | 55.1 / 26.6 | 0 | 28 min, 4.9 GB | passes |
+| `sx_raterec_accum_part` | the accumulation of `sx_rate_recovery` at 4 lanes a word (`WORD_LANES`, 64 in the product) | 17,927 | 8 | 2,149 / 2,247 | 477.3 / 1,194.6 | 46.7 / 19.9 | 0 | 53 min, 7.0 GB | passes (the part at 4 lanes, before 16) |
+| `sx_raterec_accum_part` | the accumulation at 16 lanes a word, with four of the six mux stages of its rotates | 41,667 after synthesis | 16 | not run | not run | not run | not run | not run | prepared, not run |
+| `sx_raterec_walk_part` | the job setup and row walk of `sx_rate_recovery`, with a registered stand-in for the accumulation | 17,072 after synthesis | 0 | not run | not run | not run | not run | not run | written, not run |
+| `sx_harq_plan_part` | the planner of `sx_harq_combiner` | 14,599 | 0 | 2,248 / 0 | 246.1 / 438.4 | 30.7 / 47.3 | 0 | 51 min, 5.8 GB | passes |
+| `sx_harq_stage_part` | the column staging of `sx_harq_combiner`, one bit plane, with the pass's staging queue | 21,522 | 0 | 2,729 / 0 | 292.4 / 459.1 | 45.1 / 50.9 | 0 | 61 min, 6.7 GB | passes |
+| `sx_harq_ctx_part` | the context table of `sx_harq_combiner`, the lower 128 of its 256 slots | 17,703 | 6 | 2,235 / not recorded | 33.5 / 317.9 | 35.2 / 13.8 | 0 | 50 min, 6.8 GB | passes |
+| `sx_harq_pass_part` | the combine pass of `sx_harq_combiner`, 16 of its 64 LLR lanes | 14,624 | 0 | 1,993 / 0 | 42.6 / 336.7 | 23.2 / 31.0 | 0 | 30 min, 5.4 GB | passes |
+| `sx_sb_dma_part` | the whole soft-buffer DMA of `sx_harq_combiner` | 19,774 after synthesis | 24 | not reached | not reached | -326.3 before hold repair | not reached | 6 min and 6 min | stopped twice in clock tree synthesis (macro placement, then the hold-buffer limit); a third attempt with macros placed by hand and the current SDC is prepared, not run |
+| `sx_lookaside_front_part` | `sx_front_ring_regs`, `sx_front_ring` and `sx_host_arbiter` of the lookaside top | 13,708 | 0 | 1,921 / 0 | 16.2 / 323.1 | 38.3 / 48.3 | 0 | 35 min, 5.5 GB | passes (second attempt, 30 % utilization, 50 ps repair margin) |
+| `sx_intake_dma_part` | `sx_intake_dma` with a job queue of 8 | 20,345 | 16 | 2,452 / 4,494 | 442.0 / 529.2 | 48.5 / 8.4 | 0 | 61 min, 8.9 GB | passes (second attempt, hold-buffer limit raised to 50 %) |
+| `sx_out_dma_part` | `sx_out_dma` with 4 queued jobs, completion slots and bursts | 23,868 after synthesis | 9 | not run | not run | not run | not run | not run | prepared with macros placed by hand, not run |
+| `sx_out_gather` | the gather of `sx_crc_output`, whole | 22,865 after synthesis | 0 | not run | not run | not run | not run | not run | not run |
+| `sx_layer_rom` | the layer-order ROM of `sx_layer_seq`, whole | 25,960 after synthesis | 0 | not run | not run | not run | not run | not run | not run |
 
 Rows without a note ran on 50d1201 or later; the lane, intake,
 calculator, accumulation, combiner and lookaside rows on the RTL of this
 README (fa0d56a and the accumulation's parameter). Cells "after synthesis"
 are those of the flow's own synthesis (`make pnr-step PNR_UNIT=<part>`),
-macros included. The parts marked "not run" are written and synthesized by
+macros included. The area is that of the cells themselves, without fill,
+decap and tap cells, and that of the macros. A row that names a commit ran
+on its RTL. The parts marked "not run" are written and synthesized by
 the flow, and those with macros have a checked floorplan with the macros
 placed by hand (`syn/pnr_macro_rows.tcl`), but were not laid out, because
 only one layout runs at a time on the shared machine and the node-processor
@@ -613,13 +615,13 @@ summary:
   RTL passed. The line now widens the bit through a concatenation. The rest
   of the RTL was searched only for casts of a one-bit select, and the
   gate-level decode is the check that would find another such difference.
-- Layout (`make pnr`): eighteen runs pass, all with the earlier SDC of
-  59ba27d. The node-processor group part passes at its third attempt, run
+- Layout (`make pnr`): eighteen runs pass with the earlier SDC of 59ba27d,
+  and one with the current SDC. The node-processor group part passes at its third attempt, run
   first with no other layout or full-core synthesis beside it. The store bank part was stopped twice in
   detailed placement (its macros spread over the die), and the soft-buffer
   DMA part twice in clock tree synthesis. The store is now laid out
-  through one macro group with its scatter: its first layout, with the
-  current SDC, routes cleanly but fails hold at BC by 11.6 ps. The
+  through one macro group with its scatter, which passes at its second
+  attempt with a 30 ps hold margin and the current SDC. The
   soft-buffer DMA and the result writer, with their macros placed by hand
   and the current SDC, the row walk of the rate recovery, the accumulation
   at 16 lanes a word, the layer-order ROM and the gather of the output
