@@ -1924,16 +1924,16 @@ floorplan (``PNR_STEP=floorplan``).
      - 6.7 GB
      - passed
    * - ``sx_sb_dma_part``
-     - 19,774 after synthesis
+     - 21,463
      - 24
-     - not reached
-     - 26,710 and 37,404
-     - not reached
-     - -326.3 before hold repair, at WC or BC, second attempt
-     - not reached
-     - 6 min and 6 min
-     - 0.78 GB and 0.87 GB
-     - stopped twice in clock tree synthesis
+     - 2,805 and 6,742 of macros
+     - 37,112
+     - 289.7 / 456.3
+     - 44.4 / -6.6
+     - 0
+     - 64 min (6 min and 6 min for the first two attempts)
+     - 14.2 GB
+     - failed hold at BC (third attempt)
    * - ``sx_harq_ctx_part``
      - 17,703
      - 6
@@ -2255,8 +2255,23 @@ pnr-step PNR_UNIT=sx_sb_dma_part PNR_STEP=floorplan`` set them in a block of
 between the back-to-back pairs. It runs with the current SDC, whose minimum
 input delay carries the part's own clock-tree insertion, so the read data
 ``sb_rdata`` no longer arrives about 370 ps ahead of the clock of ``r_data``,
-and with the hold-buffer limit raised to 50 % as in the LLR reader part. It
-has not been run (see Not run).
+and with the hold-buffer limit raised to 50 % as in the LLR reader part.
+
+The third attempt ran on the RTL of 1afcf41, in which every row of eight
+slot macros has its own registered enables and addresses. Hold repair added
+232 buffers in clock tree synthesis and 117 after global routing, and the
+router needed seven iterations (4,933, 471, 254, 14, 2, 2 and 0
+violations). Every net is routed with no router DRC violation, and setup
+holds by 289.7 ps at WC and 456.3 ps at BC, on the reset input ``rst_n`` to
+the output ``ctx_wr_err_valid``. Hold holds by 44.4 ps at WC and fails by
+6.6 ps at BC, from a row's registered read enable (``rd_en_q``) to the read
+enable of a slot macro, and by up to 4.2 ps from bits of ``r_data`` to the
+write data of a macro. These registers drive the macro pins through about
+2 ps of wire, and the macro clock pins sit 11 to 22 ps later in the clock
+tree than the registers, against a macro hold time of 50 ps. The run took
+64 minutes at a peak of 14.2 GB, in detailed routing. A fourth attempt,
+with a hold margin of 30 ps in repair (``HOLD_SLACK_MARGIN``), is prepared
+in the part's block of ``syn/config.mk`` and has not been run.
 
 The result writer part (``sx_out_dma_part``) is prepared in the same way. In
 its floorplan the macro placer set its 9 macros along three edges of the

@@ -117,9 +117,13 @@ endif
 # detailed placement in clock tree synthesis found no site for 4 leaf clock
 # buffers (DPL-0036). The die is made larger than the shared setting gives,
 # to leave room around the block. The hold-buffer limit is raised as in the
-# LLR reader part, because the second attempt stopped at it.
+# LLR reader part, because the second attempt stopped at it. Hold repair
+# keeps a 30 ps margin, because the routed third attempt ended 6.6 ps short
+# of hold at BC on the registered read enable and the read-data register
+# into the slot macros, whose clock pins sit about 20 ps later in the tree.
 ifeq ($(SX_PNR_NICKNAME),sx_sb_dma_part)
 export CORE_UTILIZATION      = 25
+export HOLD_SLACK_MARGIN     = 30
 export MACRO_PLACEMENT_TCL   = $(SX_SYN_DIR)/pnr_macro_rows.tcl
 export SX_MACRO_COLUMNS      = 8
 export SX_MACRO_CHANNEL      = 12

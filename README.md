@@ -424,7 +424,7 @@ delays and the port budgets are the same in both.
 | `sx_harq_stage_part` | the column staging of `sx_harq_combiner`, one bit plane, with the pass's staging queue | 21,522 | 0 | 2,729 / 0 | 292.4 / 459.1 | 45.1 / 50.9 | 0 | 61 min, 6.7 GB | passes |
 | `sx_harq_ctx_part` | the context table of `sx_harq_combiner`, the lower 128 of its 256 slots | 17,703 | 6 | 2,235 / not recorded | 33.5 / 317.9 | 35.2 / 13.8 | 0 | 50 min, 6.8 GB | passes |
 | `sx_harq_pass_part` | the combine pass of `sx_harq_combiner`, 16 of its 64 LLR lanes | 14,624 | 0 | 1,993 / 0 | 42.6 / 336.7 | 23.2 / 31.0 | 0 | 30 min, 5.4 GB | passes |
-| `sx_sb_dma_part` | the whole soft-buffer DMA of `sx_harq_combiner` | 19,774 after synthesis | 24 | not reached | not reached | -326.3 before hold repair | not reached | 6 min and 6 min | stopped twice in clock tree synthesis (macro placement, then the hold-buffer limit); a third attempt with macros placed by hand and the current SDC is prepared, not run |
+| `sx_sb_dma_part` | the whole soft-buffer DMA of `sx_harq_combiner` | 21,463 | 24 | 2,805 / 6,742 | 289.7 / 456.3 | 44.4 / -6.6 | 0 | 64 min, 14.2 GB | fails hold at BC by 6.6 ps, from a row's read-enable register to a slot macro (third attempt, macros placed by hand, RTL of 1afcf41); a fourth with a 30 ps hold margin is prepared, not run |
 | `sx_lookaside_front_part` | `sx_front_ring_regs`, `sx_front_ring` and `sx_host_arbiter` of the lookaside top | 13,708 | 0 | 1,921 / 0 | 16.2 / 323.1 | 38.3 / 48.3 | 0 | 35 min, 5.5 GB | passes (second attempt, 30 % utilization, 50 ps repair margin) |
 | `sx_intake_dma_part` | `sx_intake_dma` with a job queue of 8 | 20,345 | 16 | 2,452 / 4,494 | 442.0 / 529.2 | 48.5 / 8.4 | 0 | 61 min, 8.9 GB | passes (second attempt, hold-buffer limit raised to 50 %) |
 | `sx_out_dma_part` | `sx_out_dma` with 4 queued jobs, completion slots and bursts | 23,868 after synthesis | 9 | not run | not run | not run | not run | not run | prepared with macros placed by hand, not run |
@@ -621,9 +621,10 @@ summary:
   detailed placement (its macros spread over the die), and the soft-buffer
   DMA part twice in clock tree synthesis. The store is now laid out
   through one macro group with its scatter, which passes at its second
-  attempt with a 30 ps hold margin and the current SDC. The
-  soft-buffer DMA and the result writer, with their macros placed by hand
-  and the current SDC, the row walk of the rate recovery, the accumulation
+  attempt with a 30 ps hold margin and the current SDC. The soft-buffer
+  DMA part, with its macros placed by hand and the current SDC, routes
+  cleanly in its third attempt and fails hold at BC by 6.6 ps into a slot
+  macro. The result writer, the row walk of the rate recovery, the accumulation
   at 16 lanes a word, the layer-order ROM and the gather of the output
   unit are prepared but have no layout. At BC the flow warns that three arcs of
   the fast library are missing from the slow one.
