@@ -1725,12 +1725,13 @@ kept at a load of 11 to 22. The later parts ran two at a time with
 ``PNR_CORES=3``, beside other layouts, at a load of 12 to 28. Cells are those
 of the routed design without fill, decap and tap cells, and the area is the
 cells' own area. Run time and peak memory are those of the whole flow
-(``time.log``). Every run in this table ran with the SDC of 59ba27d, whose
-minimum input delay was counted from the ideal clock edge (see
-Constraints). The rows marked "not run" are parts written or prepared for
-the current SDC, with the cell count of the flow's synthesis (``make pnr-step
-PNR_UNIT=<part>``, macros included) and, where they have macros, a checked
-floorplan (``PNR_STEP=floorplan``).
+(``time.log``, summed over a resumed layout's runs). The store group,
+soft-buffer DMA, result writer and gather runs ran up to three at a time
+with ``PNR_CORES=3`` and the current SDC. Every other run ran with the SDC
+of 59ba27d, whose minimum input delay was counted from the ideal clock edge
+(see Constraints). A row with "after synthesis" gives the cell count of the flow's
+synthesis (macros included), and a slack "after global routing" is that of
+the flow's global-route report, on estimated parasitics.
 
 .. list-table::
    :header-rows: 1
@@ -1994,23 +1995,23 @@ floorplan (``PNR_STEP=floorplan``).
      - 0
      - not reached
      - not reached
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
+     - 1,403.9 after global routing
+     - no violation after global routing
+     - not reached
+     - 84 min
+     - 8.7 GB
+     - killed in detailed routing
    * - ``sx_out_dma_part``
-     - 23,868 after synthesis
+     - 24,050 after synthesis
      - 9
      - not reached
      - 16,531
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
+     - 147.0 after global routing
+     - no violation after global routing
+     - not reached
+     - 56 min, then resumed
+     - 9.1 GB
+     - killed in detailed routing, resumed, running
    * - ``sx_layer_rom``
      - 25,960 after synthesis
      - 0
@@ -2276,12 +2277,23 @@ in the part's block of ``syn/config.mk`` and has not been run.
 The result writer part (``sx_out_dma_part``) is prepared in the same way. In
 its floorplan the macro placer set its 9 macros along three edges of the
 die, most of them with their pins toward the edge, so they are placed by
-hand in two rows of five and four. The row walk part of the rate recovery
-(``sx_raterec_walk_part``, 17,072 cells after the flow's synthesis), the
-accumulation part at 16 lanes a word (41,667 cells and 16 macros), the
-gather of the output unit (22,865 cells) and the layer-order ROM (25,960
-cells, on the RTL of f686afa) have been synthesized by the flow and not laid
-out.
+hand in two rows of five and four.
+
+The result writer part and the gather of the output unit (``sx_out_gather``)
+ran on the RTL of 6d023b3, three cores each, beside the store group part and
+other builds. The kernel's out-of-memory handler killed all three in
+detailed routing, the store group part at 5.9 GB, the result writer at
+9.1 GB after 56 minutes and the gather at 8.7 GB after 84 minutes, 64 of
+them in detailed routing with 3,433 violations left at 80 % of the second
+router iteration. The flow's global-route reports give the writer a worst
+setup slack of 147.0 ps and the gather 1,403.9 ps, with no hold violation in
+either, on estimated parasitics. The store group part and the result writer
+were continued with ``make pnr-resume``. The gather was not, because a
+full-core synthesis then held the shared machine to one layout. The row walk
+part of the rate recovery (``sx_raterec_walk_part``, 17,072 cells after the
+flow's synthesis), the accumulation part at 16 lanes a word (41,667 cells
+and 16 macros) and the layer-order ROM (25,960 cells, on the RTL of f686afa)
+have been synthesized by the flow and not laid out.
 
 The context table part and the combine pass part ran side by side on two
 cores each and pass. The context table part has its worst setup path at WC
@@ -2816,22 +2828,23 @@ These checks of the layout were not run or have no result:
   job setup and the four-lane accumulation part of ``sx_rate_recovery``, the
   HARQ planner, column staging, context table and combine pass parts, the
   intake part, the lookaside front part and the LLR reader part, and the
-  node-processor group part at its third attempt. The store bank part and
-  the soft-buffer DMA part have not finished (see Layout above), so routing
-  completion, router DRC and slack of the store and the soft-buffer DMA on a
-  layout have not been measured.
-- Every passing layout ran with the SDC of 59ba27d, whose minimum input
-  delay was counted from the ideal clock edge. None has been run again with
-  the current SDC, so the hold slack of their port paths under the current
-  minimum input delay has not been measured. The current SDC has been read
-  by the flow only up to floorplan.
-- The store group part, the third attempt of the soft-buffer DMA part, the
-  result writer part, the row walk part of the rate recovery, the
-  accumulation part at 16 lanes a word, the gather of the output unit and
-  the layer-order ROM are prepared (synthesis by the flow, and a floorplan
-  with the hand-placed macros where a part has macros) but have not been
-  laid out. Only one layout runs at a time on the shared machine, and the
-  node-processor group part held it while they were prepared.
+  node-processor group part at its third attempt. The store group part
+  passes with the current SDC. The store bank part has not finished, and
+  the soft-buffer DMA part routes in its third attempt but fails hold at BC
+  by 6.6 ps (see Layout above). Its fourth attempt, with a 30 ps hold
+  margin, has not been run.
+- Every passing layout but the store group part ran with the SDC of
+  59ba27d, whose minimum input delay was counted from the ideal clock edge.
+  None of them has been run again with the current SDC, so the hold slack
+  of their port paths under the current minimum input delay has not been
+  measured.
+- The gather of the output unit was killed by the kernel's out-of-memory
+  handler in detailed routing and has not been resumed, and the result
+  writer part was resumed after the same kill (see Layout above). The row
+  walk part of the rate recovery, the accumulation part at 16 lanes a word
+  and the layer-order ROM are prepared (synthesis by the flow) but have not
+  been laid out, because the killed layouts were resumed first and a
+  full-core synthesis then held the shared machine to one layout.
 - The rate recovery's accumulation is laid out only at four lanes a word,
   with two of the six mux stages of its lane rotates and combiner window.
   ``sx_intake_dma`` is laid out only through its part with a job queue of

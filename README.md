@@ -418,8 +418,8 @@ delays and the port budgets are the same in both.
 | `sx_llr_intake_part` | `sx_llr_intake` with one of its eight LLR bit planes | 20,626 | 0 | 2,664 / 0 | 367.5 / 483.3 | 56.6 / 46.5 | 0 | 61 min, 8.2 GB | passes (second attempt, 25 % utilization) |
 | `sx_raterec_setup` | the job setup of `sx_rate_recovery` | 5,023 | 0 | 758 / 0 | 1,426.9 / 1,630.5 | 55.1 / 26.6 | 0 | 28 min, 4.9 GB | passes |
 | `sx_raterec_accum_part` | the accumulation of `sx_rate_recovery` at 4 lanes a word (`WORD_LANES`, 64 in the product) | 17,927 | 8 | 2,149 / 2,247 | 477.3 / 1,194.6 | 46.7 / 19.9 | 0 | 53 min, 7.0 GB | passes (the part at 4 lanes, before 16) |
-| `sx_raterec_accum_part` | the accumulation at 16 lanes a word, with four of the six mux stages of its rotates | 41,667 after synthesis | 16 | not run | not run | not run | not run | not run | prepared, not run |
-| `sx_raterec_walk_part` | the job setup and row walk of `sx_rate_recovery`, with a registered stand-in for the accumulation | 17,072 after synthesis | 0 | not run | not run | not run | not run | not run | written, not run |
+| `sx_raterec_accum_part` | the accumulation at 16 lanes a word, with four of the six mux stages of its rotates | 41,667 after synthesis | 16 | not run | not run | not run | not run | not run | prepared, not run, expected to need more than two hours and more memory than was free |
+| `sx_raterec_walk_part` | the job setup and row walk of `sx_rate_recovery`, with a registered stand-in for the accumulation | 17,072 after synthesis | 0 | not run | not run | not run | not run | not run | written, not run, no layout slot in which it could finish |
 | `sx_harq_plan_part` | the planner of `sx_harq_combiner` | 14,599 | 0 | 2,248 / 0 | 246.1 / 438.4 | 30.7 / 47.3 | 0 | 51 min, 5.8 GB | passes |
 | `sx_harq_stage_part` | the column staging of `sx_harq_combiner`, one bit plane, with the pass's staging queue | 21,522 | 0 | 2,729 / 0 | 292.4 / 459.1 | 45.1 / 50.9 | 0 | 61 min, 6.7 GB | passes |
 | `sx_harq_ctx_part` | the context table of `sx_harq_combiner`, the lower 128 of its 256 slots | 17,703 | 6 | 2,235 / not recorded | 33.5 / 317.9 | 35.2 / 13.8 | 0 | 50 min, 6.8 GB | passes |
@@ -427,9 +427,9 @@ delays and the port budgets are the same in both.
 | `sx_sb_dma_part` | the whole soft-buffer DMA of `sx_harq_combiner` | 21,463 | 24 | 2,805 / 6,742 | 289.7 / 456.3 | 44.4 / -6.6 | 0 | 64 min, 14.2 GB | fails hold at BC by 6.6 ps, from a row's read-enable register to a slot macro (third attempt, macros placed by hand, RTL of 1afcf41); a fourth with a 30 ps hold margin is prepared, not run |
 | `sx_lookaside_front_part` | `sx_front_ring_regs`, `sx_front_ring` and `sx_host_arbiter` of the lookaside top | 13,708 | 0 | 1,921 / 0 | 16.2 / 323.1 | 38.3 / 48.3 | 0 | 35 min, 5.5 GB | passes (second attempt, 30 % utilization, 50 ps repair margin) |
 | `sx_intake_dma_part` | `sx_intake_dma` with a job queue of 8 | 20,345 | 16 | 2,452 / 4,494 | 442.0 / 529.2 | 48.5 / 8.4 | 0 | 61 min, 8.9 GB | passes (second attempt, hold-buffer limit raised to 50 %) |
-| `sx_out_dma_part` | `sx_out_dma` with 4 queued jobs, completion slots and bursts | 23,868 after synthesis | 9 | not run | not run | not run | not run | not run | prepared with macros placed by hand, not run |
-| `sx_out_gather` | the gather of `sx_crc_output`, whole | 22,865 after synthesis | 0 | not run | not run | not run | not run | not run | not run |
-| `sx_layer_rom` | the layer-order ROM of `sx_layer_seq`, whole | 25,960 after synthesis | 0 | not run | not run | not run | not run | not run | not run |
+| `sx_out_dma_part` | `sx_out_dma` with 4 queued jobs, completion slots and bursts | 24,050 after synthesis | 9 | not reached | 147.0 after global routing | no violation after global routing | not reached | 56 min to detailed routing, 9.1 GB, then resumed | running (RTL of 6d023b3): detailed routing resumed after an out-of-memory kill |
+| `sx_out_gather` | the gather of `sx_crc_output`, whole | 22,865 after synthesis | 0 | not reached | 1,403.9 after global routing | no violation after global routing | not reached | 84 min, 8.7 GB, killed in detailed routing | killed by the kernel's out-of-memory handler in the second router iteration (RTL of 6d023b3), not resumed |
+| `sx_layer_rom` | the layer-order ROM of `sx_layer_seq`, whole | 25,960 after synthesis | 0 | not run | not run | not run | not run | not run | not run, no layout slot in which it could finish |
 
 Rows without a note ran on 50d1201 or later; the lane, intake,
 calculator, accumulation, combiner and lookaside rows on the RTL of this
@@ -439,9 +439,10 @@ macros included. The area is that of the cells themselves, without fill,
 decap and tap cells, and that of the macros. A row that names a commit ran
 on its RTL. The parts marked "not run" are written and synthesized by
 the flow, and those with macros have a checked floorplan with the macros
-placed by hand (`syn/pnr_macro_rows.tcl`), but were not laid out, because
-only one layout runs at a time on the shared machine and the node-processor
-group part held it. The layer-order ROM and the gather have flat registered
+placed by hand (`syn/pnr_macro_rows.tcl`), but were not laid out. Three
+detailed routes beside the other builds of the shared machine ran it out of
+memory, so the killed runs were resumed first, and a full-core synthesis
+then held the machine to one layout. The layer-order ROM and the gather have flat registered
 ports and are laid out whole (`make pnr PNR_UNIT=sx_layer_rom`). Paths
 between parts are not timed by a layout.
 
@@ -624,9 +625,11 @@ summary:
   attempt with a 30 ps hold margin and the current SDC. The soft-buffer
   DMA part, with its macros placed by hand and the current SDC, routes
   cleanly in its third attempt and fails hold at BC by 6.6 ps into a slot
-  macro. The result writer, the row walk of the rate recovery, the accumulation
-  at 16 lanes a word, the layer-order ROM and the gather of the output
-  unit are prepared but have no layout. At BC the flow warns that three arcs of
+  macro. The gather of the output unit was killed by the kernel's
+  out-of-memory handler in detailed routing and has no routed result, and
+  the result writer part was resumed after the same kill and is still
+  running. The row walk of the rate recovery, the accumulation at 16 lanes
+  a word and the layer-order ROM are prepared but have no layout. At BC the flow warns that three arcs of
   the fast library are missing from the slow one.
 - Gate-level simulation (`make gls`): the decode and the reset-from-X
   check pass on the netlist of fa0d56a, and the decode on that of 9e349be.
