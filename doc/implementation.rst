@@ -517,7 +517,7 @@ timed in this run.
      - ``sx_out_dma``
      - ``sx_out_dma`` with 4 queued jobs (``JOB_DEPTH``), completion slots
        (``CPL_SLOTS``) and bursts (``BURST_DEPTH``) instead of 32, 8 and 8,
-       its beat buffer of 32 beats on 9 ``fakeregfile_128x64`` macros, the
+       its beat buffer of 32 beats on 8 ``fakeregfile_128x64`` macros, the
        packer, the write issue and the response matching
      - 28 job-queue entries, 4 completion slots of 256 bits with their read
        select, 4 burst-queue entries, and the read channels, on which the
@@ -2000,18 +2000,18 @@ the flow's global-route report, on estimated parasitics.
      - not reached
      - 84 min
      - 8.7 GB
-     - killed in detailed routing
+     - killed in detailed routing, running again from global routing
    * - ``sx_out_dma_part``
-     - 24,050 after synthesis
-     - 9
-     - not reached
-     - 16,531
-     - 147.0 after global routing
-     - no violation after global routing
-     - not reached
-     - 56 min, then resumed
-     - 9.1 GB
-     - killed in detailed routing, resumed, running
+     - 24,849
+     - 8
+     - 3,501 and 2,247 of macros
+     - 15,858
+     - 220.6 / 428.8
+     - 62.5 / 0.3
+     - 0
+     - 108.3 min over two runs
+     - 9.52 GB
+     - passed, resumed once after an out-of-memory kill
    * - ``sx_layer_rom``
      - 25,960 after synthesis
      - 0
@@ -2275,9 +2275,9 @@ with a hold margin of 30 ps in repair (``HOLD_SLACK_MARGIN``), is prepared
 in the part's block of ``syn/config.mk`` and has not been run.
 
 The result writer part (``sx_out_dma_part``) is prepared in the same way. In
-its floorplan the macro placer set its 9 macros along three edges of the
-die, most of them with their pins toward the edge, so they are placed by
-hand in two rows of five and four.
+its floorplan the macro placer set the macros of its beat buffer along three
+edges of the die, most of them with their pins toward the edge, so they are
+placed by hand, now 8 macros in rows of five and three.
 
 The result writer part and the gather of the output unit (``sx_out_gather``)
 ran on the RTL of 6d023b3, three cores each, beside the store group part and
@@ -2288,8 +2288,20 @@ them in detailed routing with 3,433 violations left at 80 % of the second
 router iteration. The flow's global-route reports give the writer a worst
 setup slack of 147.0 ps and the gather 1,403.9 ps, with no hold violation in
 either, on estimated parasitics. The store group part and the result writer
-were continued with ``make pnr-resume``. The gather was not, because a
-full-core synthesis then held the shared machine to one layout. The row walk
+were continued with ``make pnr-resume``, and so was the gather later, which
+had not finished when this document was written.
+
+The result writer part passes ``make pnr-check``. Its resumed detailed
+routing needed seven iterations (6,797, 388, 187, 2, 1, 1 and 0
+violations). The worst setup path at WC runs from a register to the output
+``host_wdata[87]`` (220.6 ps), and at BC from ``rst_n`` to ``res_tready``
+(428.8 ps). Hold holds by 62.5 ps at WC and by 0.3 ps at BC, on a bit of
+``low_data`` into the write data of a beat-buffer macro, after 20 hold
+buffers in clock tree synthesis and 9 after global routing. The two runs
+took 108.3 minutes at a peak of 9.52 GB. The resumed run was paused for
+about 23 minutes while another layout's detailed routing held 14 GB, and a
+resume of about 3 minutes that was stopped before its time log was written
+is not counted. The row walk
 part of the rate recovery (``sx_raterec_walk_part``, 17,072 cells after the
 flow's synthesis), the accumulation part at 16 lanes a word (41,667 cells
 and 16 macros) and the layer-order ROM (25,960 cells, on the RTL of f686afa)
@@ -2829,18 +2841,18 @@ These checks of the layout were not run or have no result:
   HARQ planner, column staging, context table and combine pass parts, the
   intake part, the lookaside front part and the LLR reader part, and the
   node-processor group part at its third attempt. The store group part
-  passes with the current SDC. The store bank part has not finished, and
+  and the result writer part pass with the current SDC. The store bank part has not finished, and
   the soft-buffer DMA part routes in its third attempt but fails hold at BC
   by 6.6 ps (see Layout above). Its fourth attempt, with a 30 ps hold
   margin, has not been run.
-- Every passing layout but the store group part ran with the SDC of
-  59ba27d, whose minimum input delay was counted from the ideal clock edge.
-  None of them has been run again with the current SDC, so the hold slack
+- Every passing layout but the store group and result writer parts ran
+  with the SDC of 59ba27d, whose minimum input delay was counted from the
+  ideal clock edge. None of them has been run again with the current SDC, so the hold slack
   of their port paths under the current minimum input delay has not been
   measured.
 - The gather of the output unit was killed by the kernel's out-of-memory
-  handler in detailed routing and has not been resumed, and the result
-  writer part was resumed after the same kill (see Layout above). The row
+  handler in detailed routing, and its resume had not finished when this
+  document was written (see Layout above). The row
   walk part of the rate recovery, the accumulation part at 16 lanes a word
   and the layer-order ROM are prepared (synthesis by the flow) but have not
   been laid out, because the killed layouts were resumed first and a

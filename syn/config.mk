@@ -97,9 +97,10 @@ endif
 # Lookaside result writer part
 # The result stream ports drive the write data of the beat-buffer macros and
 # the completion slots through the packer, so the buffer limit is raised as in
-# the LLR reader part in case the hold repair is large. The 9 macros of the
-# beat buffer are placed by hand in two rows, because the macro placer set
-# them along three edges of the die with their pins toward the edges.
+# the LLR reader part in case the hold repair is large. The 8 macros of the
+# beat buffer are placed by hand in rows of five and three, because the
+# macro placer set them along three edges of the die with their pins toward
+# the edges.
 ifeq ($(SX_PNR_NICKNAME),sx_out_dma_part)
 export SX_MAX_BUFFER_PERCENT := 50
 export PRE_CTS_TCL          := $(SX_SYN_DIR)/pnr_buffer_limit.tcl

@@ -427,8 +427,8 @@ delays and the port budgets are the same in both.
 | `sx_sb_dma_part` | the whole soft-buffer DMA of `sx_harq_combiner` | 21,463 | 24 | 2,805 / 6,742 | 289.7 / 456.3 | 44.4 / -6.6 | 0 | 64 min, 14.2 GB | fails hold at BC by 6.6 ps, from a row's read-enable register to a slot macro (third attempt, macros placed by hand, RTL of 1afcf41); a fourth with a 30 ps hold margin is prepared, not run |
 | `sx_lookaside_front_part` | `sx_front_ring_regs`, `sx_front_ring` and `sx_host_arbiter` of the lookaside top | 13,708 | 0 | 1,921 / 0 | 16.2 / 323.1 | 38.3 / 48.3 | 0 | 35 min, 5.5 GB | passes (second attempt, 30 % utilization, 50 ps repair margin) |
 | `sx_intake_dma_part` | `sx_intake_dma` with a job queue of 8 | 20,345 | 16 | 2,452 / 4,494 | 442.0 / 529.2 | 48.5 / 8.4 | 0 | 61 min, 8.9 GB | passes (second attempt, hold-buffer limit raised to 50 %) |
-| `sx_out_dma_part` | `sx_out_dma` with 4 queued jobs, completion slots and bursts | 24,050 after synthesis | 9 | not reached | 147.0 after global routing | no violation after global routing | not reached | 56 min to detailed routing, 9.1 GB, then resumed | running (RTL of 6d023b3): detailed routing resumed after an out-of-memory kill |
-| `sx_out_gather` | the gather of `sx_crc_output`, whole | 22,865 after synthesis | 0 | not reached | 1,403.9 after global routing | no violation after global routing | not reached | 84 min, 8.7 GB, killed in detailed routing | killed by the kernel's out-of-memory handler in the second router iteration (RTL of 6d023b3), not resumed |
+| `sx_out_dma_part` | `sx_out_dma` with 4 queued jobs, completion slots and bursts | 24,849 | 8 | 3,501 / 2,247 | 220.6 / 428.8 | 62.5 / 0.3 | 0 | 108.3 min over two runs (about 23 min of it paused), 9.52 GB | passes (macros placed by hand, RTL of 6d023b3; detailed routing resumed after an out-of-memory kill) |
+| `sx_out_gather` | the gather of `sx_crc_output`, whole | 22,865 after synthesis | 0 | not reached | 1,403.9 after global routing | no violation after global routing | not reached | 84 min, 8.7 GB, killed in detailed routing | killed by the kernel's out-of-memory handler in the second router iteration (RTL of 6d023b3); detailed routing running again (`make pnr-resume`) |
 | `sx_layer_rom` | the layer-order ROM of `sx_layer_seq`, whole | 25,960 after synthesis | 0 | not run | not run | not run | not run | not run | not run, no layout slot in which it could finish |
 
 Rows without a note ran on 50d1201 or later; the lane, intake,
@@ -617,7 +617,7 @@ summary:
   of the RTL was searched only for casts of a one-bit select, and the
   gate-level decode is the check that would find another such difference.
 - Layout (`make pnr`): eighteen runs pass with the earlier SDC of 59ba27d,
-  and one with the current SDC. The node-processor group part passes at its third attempt, run
+  and two with the current SDC. The node-processor group part passes at its third attempt, run
   first with no other layout or full-core synthesis beside it. The store bank part was stopped twice in
   detailed placement (its macros spread over the die), and the soft-buffer
   DMA part twice in clock tree synthesis. The store is now laid out
@@ -626,9 +626,9 @@ summary:
   DMA part, with its macros placed by hand and the current SDC, routes
   cleanly in its third attempt and fails hold at BC by 6.6 ps into a slot
   macro. The gather of the output unit was killed by the kernel's
-  out-of-memory handler in detailed routing and has no routed result, and
-  the result writer part was resumed after the same kill and is still
-  running. The row walk of the rate recovery, the accumulation at 16 lanes
+  out-of-memory handler in detailed routing and is running again from
+  global routing. The result writer part, resumed after the same kill,
+  passes. The row walk of the rate recovery, the accumulation at 16 lanes
   a word and the layer-order ROM are prepared but have no layout. At BC the flow warns that three arcs of
   the fast library are missing from the slow one.
 - Gate-level simulation (`make gls`): the decode and the reset-from-X
