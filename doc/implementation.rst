@@ -1973,12 +1973,12 @@ the flow's global-route report, on estimated parasitics.
      - 0
      - not reached
      - not reached
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
+     - not reached
+     - not reached
+     - not reached
+     - running
+     - running
+     - running
    * - ``sx_raterec_accum_part`` at 16 lanes a word
      - 41,667 after synthesis
      - 16
@@ -2301,11 +2301,14 @@ buffers in clock tree synthesis and 9 after global routing. The two runs
 took 108.3 minutes at a peak of 9.52 GB. The resumed run was paused for
 about 23 minutes while another layout's detailed routing held 14 GB, and a
 resume of about 3 minutes that was stopped before its time log was written
-is not counted. The row walk
-part of the rate recovery (``sx_raterec_walk_part``, 17,072 cells after the
-flow's synthesis), the accumulation part at 16 lanes a word (41,667 cells
-and 16 macros) and the layer-order ROM (25,960 cells, on the RTL of f686afa)
-have been synthesized by the flow and not laid out.
+is not counted.
+
+The row walk part of the rate recovery (``sx_raterec_walk_part``, 17,072
+cells after the flow's synthesis) was started later, on the RTL of 6d023b3,
+and had not finished when this document was written. The accumulation part
+at 16 lanes a word (41,667 cells and 16 macros) and the layer-order ROM
+(25,960 cells, on the RTL of f686afa) have been synthesized by the flow and
+not laid out.
 
 The context table part and the combine pass part ran side by side on two
 cores each and pass. The context table part has its worst setup path at WC
@@ -2852,11 +2855,11 @@ These checks of the layout were not run or have no result:
   measured.
 - The gather of the output unit was killed by the kernel's out-of-memory
   handler in detailed routing, and its resume had not finished when this
-  document was written (see Layout above). The row
-  walk part of the rate recovery, the accumulation part at 16 lanes a word
-  and the layer-order ROM are prepared (synthesis by the flow) but have not
-  been laid out, because the killed layouts were resumed first and a
-  full-core synthesis then held the shared machine to one layout.
+  document was written (see Layout above), and so had the layout of the
+  row walk part of the rate recovery. The accumulation part at 16 lanes a
+  word and the layer-order ROM are prepared (synthesis by the flow) but
+  have not been laid out, because the killed layouts were resumed first
+  and a full-core synthesis then held the shared machine to one layout.
 - The rate recovery's accumulation is laid out only at four lanes a word,
   with two of the six mux stages of its lane rotates and combiner window.
   ``sx_intake_dma`` is laid out only through its part with a job queue of

@@ -419,7 +419,7 @@ delays and the port budgets are the same in both.
 | `sx_raterec_setup` | the job setup of `sx_rate_recovery` | 5,023 | 0 | 758 / 0 | 1,426.9 / 1,630.5 | 55.1 / 26.6 | 0 | 28 min, 4.9 GB | passes |
 | `sx_raterec_accum_part` | the accumulation of `sx_rate_recovery` at 4 lanes a word (`WORD_LANES`, 64 in the product) | 17,927 | 8 | 2,149 / 2,247 | 477.3 / 1,194.6 | 46.7 / 19.9 | 0 | 53 min, 7.0 GB | passes (the part at 4 lanes, before 16) |
 | `sx_raterec_accum_part` | the accumulation at 16 lanes a word, with four of the six mux stages of its rotates | 41,667 after synthesis | 16 | not run | not run | not run | not run | not run | prepared, not run, expected to need more than two hours and more memory than was free |
-| `sx_raterec_walk_part` | the job setup and row walk of `sx_rate_recovery`, with a registered stand-in for the accumulation | 17,072 after synthesis | 0 | not run | not run | not run | not run | not run | written, not run, no layout slot in which it could finish |
+| `sx_raterec_walk_part` | the job setup and row walk of `sx_rate_recovery`, with a registered stand-in for the accumulation | 17,072 after synthesis | 0 | not reached | not reached | not reached | not reached | running | running (RTL of 6d023b3) |
 | `sx_harq_plan_part` | the planner of `sx_harq_combiner` | 14,599 | 0 | 2,248 / 0 | 246.1 / 438.4 | 30.7 / 47.3 | 0 | 51 min, 5.8 GB | passes |
 | `sx_harq_stage_part` | the column staging of `sx_harq_combiner`, one bit plane, with the pass's staging queue | 21,522 | 0 | 2,729 / 0 | 292.4 / 459.1 | 45.1 / 50.9 | 0 | 61 min, 6.7 GB | passes |
 | `sx_harq_ctx_part` | the context table of `sx_harq_combiner`, the lower 128 of its 256 slots | 17,703 | 6 | 2,235 / not recorded | 33.5 / 317.9 | 35.2 / 13.8 | 0 | 50 min, 6.8 GB | passes |
@@ -437,7 +437,9 @@ README (fa0d56a and the accumulation's parameter). Cells "after synthesis"
 are those of the flow's own synthesis (`make pnr-step PNR_UNIT=<part>`),
 macros included. The area is that of the cells themselves, without fill,
 decap and tap cells, and that of the macros. A row that names a commit ran
-on its RTL. The parts marked "not run" are written and synthesized by
+on its RTL. A slack "after global routing" is the worst one in the flow's
+global-route report, on estimated parasitics, of a run that stopped later.
+The parts marked "not run" are written and synthesized by
 the flow, and those with macros have a checked floorplan with the macros
 placed by hand (`syn/pnr_macro_rows.tcl`), but were not laid out. Three
 detailed routes beside the other builds of the shared machine ran it out of
@@ -628,8 +630,9 @@ summary:
   macro. The gather of the output unit was killed by the kernel's
   out-of-memory handler in detailed routing and is running again from
   global routing. The result writer part, resumed after the same kill,
-  passes. The row walk of the rate recovery, the accumulation at 16 lanes
-  a word and the layer-order ROM are prepared but have no layout. At BC the flow warns that three arcs of
+  passes. The row walk part of the rate recovery is running. The
+  accumulation at 16 lanes a word and the layer-order ROM are prepared but
+  have no layout. At BC the flow warns that three arcs of
   the fast library are missing from the slow one.
 - Gate-level simulation (`make gls`): the decode and the reset-from-X
   check pass on the netlist of fa0d56a, and the decode on that of 9e349be.
