@@ -1726,7 +1726,7 @@ kept at a load of 11 to 22. The later parts ran two at a time with
 of the routed design without fill, decap and tap cells, and the area is the
 cells' own area. Run time and peak memory are those of the whole flow
 (``time.log``, summed over a resumed layout's runs). The store group,
-soft-buffer DMA, result writer and gather runs ran up to three at a time
+soft-buffer DMA, result writer, gather and row walk runs ran up to three at a time
 with ``PNR_CORES=3`` and the current SDC. Every other run ran with the SDC
 of 59ba27d, whose minimum input delay was counted from the ideal clock edge
 (see Constraints). A row with "after synthesis" gives the cell count of the flow's
@@ -1969,16 +1969,16 @@ the flow's global-route report, on estimated parasitics.
      - 5.75 GB
      - passed at the second attempt (30 ps hold margin)
    * - ``sx_raterec_walk_part``
-     - 17,072 after synthesis
+     - 16,669
      - 0
-     - not reached
-     - not reached
-     - not reached
-     - not reached
-     - not reached
-     - running
-     - running
-     - running
+     - 2,513
+     - 6,979
+     - 69.3 / 952.6
+     - 55.9 / 24.3
+     - 0
+     - 31 min
+     - 6.36 GB
+     - passed
    * - ``sx_raterec_accum_part`` at 16 lanes a word
      - 41,667 after synthesis
      - 16
@@ -2289,7 +2289,8 @@ router iteration. The flow's global-route reports give the writer a worst
 setup slack of 147.0 ps and the gather 1,403.9 ps, with no hold violation in
 either, on estimated parasitics. The store group part and the result writer
 were continued with ``make pnr-resume``, and so was the gather later, which
-had not finished when this document was written.
+had not finished when this document was written (9,365, 1,572 and 1,064
+violations after its first three router iterations).
 
 The result writer part passes ``make pnr-check``. Its resumed detailed
 routing needed seven iterations (6,797, 388, 187, 2, 1, 1 and 0
@@ -2303,9 +2304,13 @@ about 23 minutes while another layout's detailed routing held 14 GB, and a
 resume of about 3 minutes that was stopped before its time log was written
 is not counted.
 
-The row walk part of the rate recovery (``sx_raterec_walk_part``, 17,072
-cells after the flow's synthesis) was started later, on the RTL of 6d023b3,
-and had not finished when this document was written. The accumulation part
+The row walk part of the rate recovery (``sx_raterec_walk_part``) ran
+later, on the RTL of 6d023b3, beside the gather's resume, and passes. The
+router needed four iterations (4,475, 485, 267 and 0 violations). Its worst
+setup path at both corners runs from the register ``use_ptr`` to the output
+``runs_ready`` (69.3 ps at WC), a path to a port of the part, timed against
+the port budget of the SDC. Its worst hold path runs from ``rank_map[10]``
+into the stand-in's read-data register. The accumulation part
 at 16 lanes a word (41,667 cells and 16 macros) and the layer-order ROM
 (25,960 cells, on the RTL of f686afa) have been synthesized by the flow and
 not laid out.
@@ -2843,20 +2848,19 @@ These checks of the layout were not run or have no result:
   job setup and the four-lane accumulation part of ``sx_rate_recovery``, the
   HARQ planner, column staging, context table and combine pass parts, the
   intake part, the lookaside front part and the LLR reader part, and the
-  node-processor group part at its third attempt. The store group part
-  and the result writer part pass with the current SDC. The store bank part has not finished, and
+  node-processor group part at its third attempt. The store group part,
+  the result writer part and the row walk part pass with the current SDC. The store bank part has not finished, and
   the soft-buffer DMA part routes in its third attempt but fails hold at BC
   by 6.6 ps (see Layout above). Its fourth attempt, with a 30 ps hold
   margin, has not been run.
-- Every passing layout but the store group and result writer parts ran
-  with the SDC of 59ba27d, whose minimum input delay was counted from the
+- Every passing layout but the store group, result writer and row walk
+  parts ran with the SDC of 59ba27d, whose minimum input delay was counted from the
   ideal clock edge. None of them has been run again with the current SDC, so the hold slack
   of their port paths under the current minimum input delay has not been
   measured.
 - The gather of the output unit was killed by the kernel's out-of-memory
   handler in detailed routing, and its resume had not finished when this
-  document was written (see Layout above), and so had the layout of the
-  row walk part of the rate recovery. The accumulation part at 16 lanes a
+  document was written (see Layout above). The accumulation part at 16 lanes a
   word and the layer-order ROM are prepared (synthesis by the flow) but
   have not been laid out, because the killed layouts were resumed first
   and a full-core synthesis then held the shared machine to one layout.

@@ -419,7 +419,7 @@ delays and the port budgets are the same in both.
 | `sx_raterec_setup` | the job setup of `sx_rate_recovery` | 5,023 | 0 | 758 / 0 | 1,426.9 / 1,630.5 | 55.1 / 26.6 | 0 | 28 min, 4.9 GB | passes |
 | `sx_raterec_accum_part` | the accumulation of `sx_rate_recovery` at 4 lanes a word (`WORD_LANES`, 64 in the product) | 17,927 | 8 | 2,149 / 2,247 | 477.3 / 1,194.6 | 46.7 / 19.9 | 0 | 53 min, 7.0 GB | passes (the part at 4 lanes, before 16) |
 | `sx_raterec_accum_part` | the accumulation at 16 lanes a word, with four of the six mux stages of its rotates | 41,667 after synthesis | 16 | not run | not run | not run | not run | not run | prepared, not run, expected to need more than two hours and more memory than was free |
-| `sx_raterec_walk_part` | the job setup and row walk of `sx_rate_recovery`, with a registered stand-in for the accumulation | 17,072 after synthesis | 0 | not reached | not reached | not reached | not reached | running | running (RTL of 6d023b3) |
+| `sx_raterec_walk_part` | the job setup and row walk of `sx_rate_recovery`, with a registered stand-in for the accumulation | 16,669 | 0 | 2,513 / 0 | 69.3 / 952.6 | 55.9 / 24.3 | 0 | 30.6 min, 6.36 GB | passes (RTL of 6d023b3) |
 | `sx_harq_plan_part` | the planner of `sx_harq_combiner` | 14,599 | 0 | 2,248 / 0 | 246.1 / 438.4 | 30.7 / 47.3 | 0 | 51 min, 5.8 GB | passes |
 | `sx_harq_stage_part` | the column staging of `sx_harq_combiner`, one bit plane, with the pass's staging queue | 21,522 | 0 | 2,729 / 0 | 292.4 / 459.1 | 45.1 / 50.9 | 0 | 61 min, 6.7 GB | passes |
 | `sx_harq_ctx_part` | the context table of `sx_harq_combiner`, the lower 128 of its 256 slots | 17,703 | 6 | 2,235 / not recorded | 33.5 / 317.9 | 35.2 / 13.8 | 0 | 50 min, 6.8 GB | passes |
@@ -428,7 +428,7 @@ delays and the port budgets are the same in both.
 | `sx_lookaside_front_part` | `sx_front_ring_regs`, `sx_front_ring` and `sx_host_arbiter` of the lookaside top | 13,708 | 0 | 1,921 / 0 | 16.2 / 323.1 | 38.3 / 48.3 | 0 | 35 min, 5.5 GB | passes (second attempt, 30 % utilization, 50 ps repair margin) |
 | `sx_intake_dma_part` | `sx_intake_dma` with a job queue of 8 | 20,345 | 16 | 2,452 / 4,494 | 442.0 / 529.2 | 48.5 / 8.4 | 0 | 61 min, 8.9 GB | passes (second attempt, hold-buffer limit raised to 50 %) |
 | `sx_out_dma_part` | `sx_out_dma` with 4 queued jobs, completion slots and bursts | 24,849 | 8 | 3,501 / 2,247 | 220.6 / 428.8 | 62.5 / 0.3 | 0 | 108.3 min over two runs (about 23 min of it paused), 9.52 GB | passes (macros placed by hand, RTL of 6d023b3; detailed routing resumed after an out-of-memory kill) |
-| `sx_out_gather` | the gather of `sx_crc_output`, whole | 22,865 after synthesis | 0 | not reached | 1,403.9 after global routing | no violation after global routing | not reached | 84 min, 8.7 GB, killed in detailed routing | killed by the kernel's out-of-memory handler in the second router iteration (RTL of 6d023b3); detailed routing running again (`make pnr-resume`) |
+| `sx_out_gather` | the gather of `sx_crc_output`, whole | 22,865 after synthesis | 0 | not reached | 1,403.9 after global routing | no violation after global routing | not reached | 84 min, 8.7 GB, killed in detailed routing | killed by the kernel's out-of-memory handler in the second router iteration (RTL of 6d023b3); detailed routing running again (`make pnr-resume`), with 1,064 violations after its third router iteration when this table was written |
 | `sx_layer_rom` | the layer-order ROM of `sx_layer_seq`, whole | 25,960 after synthesis | 0 | not run | not run | not run | not run | not run | not run, no layout slot in which it could finish |
 
 Rows without a note ran on 50d1201 or later; the lane, intake,
@@ -619,7 +619,7 @@ summary:
   of the RTL was searched only for casts of a one-bit select, and the
   gate-level decode is the check that would find another such difference.
 - Layout (`make pnr`): eighteen runs pass with the earlier SDC of 59ba27d,
-  and two with the current SDC. The node-processor group part passes at its third attempt, run
+  and three with the current SDC. The node-processor group part passes at its third attempt, run
   first with no other layout or full-core synthesis beside it. The store bank part was stopped twice in
   detailed placement (its macros spread over the die), and the soft-buffer
   DMA part twice in clock tree synthesis. The store is now laid out
@@ -630,7 +630,7 @@ summary:
   macro. The gather of the output unit was killed by the kernel's
   out-of-memory handler in detailed routing and is running again from
   global routing. The result writer part, resumed after the same kill,
-  passes. The row walk part of the rate recovery is running. The
+  passes, and so does the row walk part of the rate recovery. The
   accumulation at 16 lanes a word and the layer-order ROM are prepared but
   have no layout. At BC the flow warns that three arcs of
   the fast library are missing from the slow one.
