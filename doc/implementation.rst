@@ -517,7 +517,7 @@ timed in this run.
      - ``sx_out_dma``
      - ``sx_out_dma`` with 4 queued jobs (``JOB_DEPTH``), completion slots
        (``CPL_SLOTS``) and bursts (``BURST_DEPTH``) instead of 32, 8 and 8,
-       its beat buffer of 32 beats on 9 ``fakeregfile_128x64`` macros, the
+       its beat buffer of 32 beats on 8 ``fakeregfile_128x64`` macros, the
        packer, the write issue and the response matching
      - 28 job-queue entries, 4 completion slots of 256 bits with their read
        select, 4 burst-queue entries, and the read channels, on which the
@@ -1786,12 +1786,13 @@ kept at a load of 11 to 22. The later parts ran two at a time with
 ``PNR_CORES=3``, beside other layouts, at a load of 12 to 28. Cells are those
 of the routed design without fill, decap and tap cells, and the area is the
 cells' own area. Run time and peak memory are those of the whole flow
-(``time.log``). Every run in this table ran with the SDC of 59ba27d, whose
-minimum input delay was counted from the ideal clock edge (see
-Constraints). The rows marked "not run" are parts written or prepared for
-the current SDC, with the cell count of the flow's synthesis (``make pnr-step
-PNR_UNIT=<part>``, macros included) and, where they have macros, a checked
-floorplan (``PNR_STEP=floorplan``).
+(``time.log``, summed over a resumed layout's runs). The store group,
+soft-buffer DMA, result writer, gather and row walk runs ran up to three at a time
+with ``PNR_CORES=3`` and the current SDC. Every other run ran with the SDC
+of 59ba27d, whose minimum input delay was counted from the ideal clock edge
+(see Constraints). A row with "after synthesis" gives the cell count of the flow's
+synthesis (macros included), and a slack "after global routing" is that of
+the flow's global-route report, on estimated parasitics.
 
 .. list-table::
    :header-rows: 1
@@ -1985,16 +1986,16 @@ floorplan (``PNR_STEP=floorplan``).
      - 6.7 GB
      - passed
    * - ``sx_sb_dma_part``
-     - 19,774 after synthesis
+     - 21,463
      - 24
-     - not reached
-     - 26,710 and 37,404
-     - not reached
-     - -326.3 before hold repair, at WC or BC, second attempt
-     - not reached
-     - 6 min and 6 min
-     - 0.78 GB and 0.87 GB
-     - stopped twice in clock tree synthesis
+     - 2,805 and 6,742 of macros
+     - 37,112
+     - 289.7 / 456.3
+     - 44.4 / -6.6
+     - 0
+     - 64 min (6 min and 6 min for the first two attempts)
+     - 14.2 GB
+     - failed hold at BC (third attempt)
    * - ``sx_harq_ctx_part``
      - 17,703
      - 6
@@ -2018,27 +2019,27 @@ floorplan (``PNR_STEP=floorplan``).
      - 5.4 GB
      - passed
    * - ``sx_store_group_part``
-     - 8,358
+     - 8,509
      - 10
-     - 796 and 2,809 of macros
+     - 807 and 2,809 of macros
      - 13,548
-     - 813.6 / 1,263.0
-     - 18.3 / -11.6
+     - 816.5 / 1,266.1
+     - 30.1 / 5.7
      - 0
-     - 42 min
-     - 6.1 GB
-     - failed hold at BC (first attempt)
+     - 68.5 min over two runs
+     - 5.75 GB
+     - passed at the second attempt (30 ps hold margin)
    * - ``sx_raterec_walk_part``
-     - 17,072 after synthesis
+     - 16,669
      - 0
-     - not reached
-     - not reached
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
+     - 2,513
+     - 6,979
+     - 69.3 / 952.6
+     - 55.9 / 24.3
+     - 0
+     - 31 min
+     - 6.36 GB
+     - passed
    * - ``sx_raterec_accum_part`` at 16 lanes a word
      - 41,667 after synthesis
      - 16
@@ -2055,23 +2056,23 @@ floorplan (``PNR_STEP=floorplan``).
      - 0
      - not reached
      - not reached
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-   * - ``sx_out_dma_part``
-     - 23,868 after synthesis
-     - 9
+     - 1,403.9 after global routing
+     - no violation after global routing
      - not reached
-     - 16,531
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
+     - 84 min
+     - 8.7 GB
+     - killed in detailed routing, running again from global routing
+   * - ``sx_out_dma_part``
+     - 24,849
+     - 8
+     - 3,501 and 2,247 of macros
+     - 15,858
+     - 220.6 / 428.8
+     - 62.5 / 0.3
+     - 0
+     - 108.3 min over two runs
+     - 9.52 GB
+     - passed, resumed once after an out-of-memory kill
    * - ``sx_layer_rom``
      - 25,960 after synthesis
      - 0
@@ -2225,9 +2226,17 @@ with the current SDC, on the RTL of this document) routed every net with no
 router DRC violation in 42 minutes at a peak of 6.1 GB, and meets setup by
 813.6 ps at WC and 1,263.0 ps at BC. It fails hold at BC by 11.6 ps, from a
 test-data register of the scatter (``test_data_q[38]``) into the write data
-of a macro of the group's second RAM part, and holds by 18.3 ps at WC. The
-next step is a hold margin for the part's repair (``HOLD_SLACK_MARGIN``), so
-that the repair keeps the BC corner clear after routing.
+of a macro of the group's second RAM part, and holds by 18.3 ps at WC.
+
+The second layout keeps a hold margin of 30 ps in repair
+(``HOLD_SLACK_MARGIN`` in the part's block of ``syn/config.mk``), on the RTL
+of 6d023b3. Its detailed routing was killed by the kernel's out-of-memory
+handler beside two other layouts and was continued with ``make pnr-resume
+PNR_UNIT=sx_store_group_part``. It routes every net with no router DRC
+violation and passes ``make pnr-check``, with setup slack of 816.5 ps at WC
+and 1,266.1 ps at BC and hold slack of 30.1 ps at WC and 5.7 ps at BC. The
+two runs took 68.5 minutes together, 25 minutes of them in the killed
+routing, at a peak of 5.75 GB.
 
 The layer walk part routed in eight iterations (6,497, 2,494, 2,381, 118, 6,
 1, 1 and 0 violations), which took 89 minutes at a peak of 5.6 GB with the
@@ -2308,18 +2317,64 @@ pnr-step PNR_UNIT=sx_sb_dma_part PNR_STEP=floorplan`` set them in a block of
 between the back-to-back pairs. It runs with the current SDC, whose minimum
 input delay carries the part's own clock-tree insertion, so the read data
 ``sb_rdata`` no longer arrives about 370 ps ahead of the clock of ``r_data``,
-and with the hold-buffer limit raised to 50 % as in the LLR reader part. It
-has not been run (see Not run).
+and with the hold-buffer limit raised to 50 % as in the LLR reader part.
+
+The third attempt ran on the RTL of 1afcf41, in which every row of eight
+slot macros has its own registered enables and addresses. Hold repair added
+232 buffers in clock tree synthesis and 117 after global routing, and the
+router needed seven iterations (4,933, 471, 254, 14, 2, 2 and 0
+violations). Every net is routed with no router DRC violation, and setup
+holds by 289.7 ps at WC and 456.3 ps at BC, on the reset input ``rst_n`` to
+the output ``ctx_wr_err_valid``. Hold holds by 44.4 ps at WC and fails by
+6.6 ps at BC, from a row's registered read enable (``rd_en_q``) to the read
+enable of a slot macro, and by up to 4.2 ps from bits of ``r_data`` to the
+write data of a macro. These registers drive the macro pins through about
+2 ps of wire, and the macro clock pins sit 11 to 22 ps later in the clock
+tree than the registers, against a macro hold time of 50 ps. The run took
+64 minutes at a peak of 14.2 GB, in detailed routing. A fourth attempt,
+with a hold margin of 30 ps in repair (``HOLD_SLACK_MARGIN``), is prepared
+in the part's block of ``syn/config.mk`` and has not been run.
 
 The result writer part (``sx_out_dma_part``) is prepared in the same way. In
-its floorplan the macro placer set its 9 macros along three edges of the
-die, most of them with their pins toward the edge, so they are placed by
-hand in two rows of five and four. The row walk part of the rate recovery
-(``sx_raterec_walk_part``, 17,072 cells after the flow's synthesis), the
-accumulation part at 16 lanes a word (41,667 cells and 16 macros), the
-gather of the output unit (22,865 cells) and the layer-order ROM (25,960
-cells, on the RTL of f686afa) have been synthesized by the flow and not laid
-out.
+its floorplan the macro placer set the macros of its beat buffer along three
+edges of the die, most of them with their pins toward the edge, so they are
+placed by hand, now 8 macros in rows of five and three.
+
+The result writer part and the gather of the output unit (``sx_out_gather``)
+ran on the RTL of 6d023b3, three cores each, beside the store group part and
+other builds. The kernel's out-of-memory handler killed all three in
+detailed routing, the store group part at 5.9 GB, the result writer at
+9.1 GB after 56 minutes and the gather at 8.7 GB after 84 minutes, 64 of
+them in detailed routing with 3,433 violations left at 80 % of the second
+router iteration. The flow's global-route reports give the writer a worst
+setup slack of 147.0 ps and the gather 1,403.9 ps, with no hold violation in
+either, on estimated parasitics. The store group part and the result writer
+were continued with ``make pnr-resume``, and so was the gather later, which
+had not finished when this document was written (9,365, 1,572 and 1,064
+violations after its first three router iterations).
+
+The result writer part passes ``make pnr-check``. Its resumed detailed
+routing needed seven iterations (6,797, 388, 187, 2, 1, 1 and 0
+violations). The worst setup path at WC runs from a register to the output
+``host_wdata[87]`` (220.6 ps), and at BC from ``rst_n`` to ``res_tready``
+(428.8 ps). Hold holds by 62.5 ps at WC and by 0.3 ps at BC, on a bit of
+``low_data`` into the write data of a beat-buffer macro, after 20 hold
+buffers in clock tree synthesis and 9 after global routing. The two runs
+took 108.3 minutes at a peak of 9.52 GB. The resumed run was paused for
+about 23 minutes while another layout's detailed routing held 14 GB, and a
+resume of about 3 minutes that was stopped before its time log was written
+is not counted.
+
+The row walk part of the rate recovery (``sx_raterec_walk_part``) ran
+later, on the RTL of 6d023b3, beside the gather's resume, and passes. The
+router needed four iterations (4,475, 485, 267 and 0 violations). Its worst
+setup path at both corners runs from the register ``use_ptr`` to the output
+``runs_ready`` (69.3 ps at WC), a path to a port of the part, timed against
+the port budget of the SDC. Its worst hold path runs from ``rank_map[10]``
+into the stand-in's read-data register. The accumulation part
+at 16 lanes a word (41,667 cells and 16 macros) and the layer-order ROM
+(25,960 cells, on the RTL of f686afa) have been synthesized by the flow and
+not laid out.
 
 The context table part and the combine pass part ran side by side on two
 cores each and pass. The context table part has its worst setup path at WC
@@ -2873,22 +2928,22 @@ These checks of the layout were not run or have no result:
   job setup and the four-lane accumulation part of ``sx_rate_recovery``, the
   HARQ planner, column staging, context table and combine pass parts, the
   intake part, the lookaside front part and the LLR reader part, and the
-  node-processor group part at its third attempt. The store bank part and
-  the soft-buffer DMA part have not finished (see Layout above), so routing
-  completion, router DRC and slack of the store and the soft-buffer DMA on a
-  layout have not been measured.
-- Every passing layout ran with the SDC of 59ba27d, whose minimum input
-  delay was counted from the ideal clock edge. None has been run again with
-  the current SDC, so the hold slack of their port paths under the current
-  minimum input delay has not been measured. The current SDC has been read
-  by the flow only up to floorplan.
-- The store group part, the third attempt of the soft-buffer DMA part, the
-  result writer part, the row walk part of the rate recovery, the
-  accumulation part at 16 lanes a word, the gather of the output unit and
-  the layer-order ROM are prepared (synthesis by the flow, and a floorplan
-  with the hand-placed macros where a part has macros) but have not been
-  laid out. Only one layout runs at a time on the shared machine, and the
-  node-processor group part held it while they were prepared.
+  node-processor group part at its third attempt. The store group part,
+  the result writer part and the row walk part pass with the current SDC. The store bank part has not finished, and
+  the soft-buffer DMA part routes in its third attempt but fails hold at BC
+  by 6.6 ps (see Layout above). Its fourth attempt, with a 30 ps hold
+  margin, has not been run.
+- Every passing layout but the store group, result writer and row walk
+  parts ran with the SDC of 59ba27d, whose minimum input delay was counted from the
+  ideal clock edge. None of them has been run again with the current SDC, so the hold slack
+  of their port paths under the current minimum input delay has not been
+  measured.
+- The gather of the output unit was killed by the kernel's out-of-memory
+  handler in detailed routing, and its resume had not finished when this
+  document was written (see Layout above). The accumulation part at 16 lanes a
+  word and the layer-order ROM are prepared (synthesis by the flow) but
+  have not been laid out, because the killed layouts were resumed first
+  and a full-core synthesis then held the shared machine to one layout.
 - The rate recovery's accumulation is laid out only at four lanes a word,
   with two of the six mux stages of its lane rotates and combiner window.
   ``sx_intake_dma`` is laid out only through its part with a job queue of

@@ -97,9 +97,10 @@ endif
 # Lookaside result writer part
 # The result stream ports drive the write data of the beat-buffer macros and
 # the completion slots through the packer, so the buffer limit is raised as in
-# the LLR reader part in case the hold repair is large. The 9 macros of the
-# beat buffer are placed by hand in two rows, because the macro placer set
-# them along three edges of the die with their pins toward the edges.
+# the LLR reader part in case the hold repair is large. The 8 macros of the
+# beat buffer are placed by hand in rows of five and three, because the
+# macro placer set them along three edges of the die with their pins toward
+# the edges.
 ifeq ($(SX_PNR_NICKNAME),sx_out_dma_part)
 export SX_MAX_BUFFER_PERCENT := 50
 export PRE_CTS_TCL          := $(SX_SYN_DIR)/pnr_buffer_limit.tcl
@@ -117,9 +118,13 @@ endif
 # detailed placement in clock tree synthesis found no site for 4 leaf clock
 # buffers (DPL-0036). The die is made larger than the shared setting gives,
 # to leave room around the block. The hold-buffer limit is raised as in the
-# LLR reader part, because the second attempt stopped at it.
+# LLR reader part, because the second attempt stopped at it. Hold repair
+# keeps a 30 ps margin, because the routed third attempt ended 6.6 ps short
+# of hold at BC on the registered read enable and the read-data register
+# into the slot macros, whose clock pins sit about 20 ps later in the tree.
 ifeq ($(SX_PNR_NICKNAME),sx_sb_dma_part)
 export CORE_UTILIZATION      = 25
+export HOLD_SLACK_MARGIN     = 30
 export MACRO_PLACEMENT_TCL   = $(SX_SYN_DIR)/pnr_macro_rows.tcl
 export SX_MACRO_COLUMNS      = 8
 export SX_MACRO_CHANNEL      = 12
@@ -133,8 +138,12 @@ endif
 # per RAM row, because the macro placer spread the 126 macros of the whole
 # bank part over its die. The die is made larger than the shared setting
 # gives, so that the part's 2,600 ports take about half of its pin slots.
+# Hold repair keeps a 30 ps margin, because the first attempt ended 11.6 ps
+# short of hold at BC after routing, on a scatter test-data register into the
+# write data of a macro.
 ifeq ($(SX_PNR_NICKNAME),sx_store_group_part)
 export CORE_UTILIZATION    = 25
+export HOLD_SLACK_MARGIN   = 30
 export MACRO_PLACEMENT_TCL = $(SX_SYN_DIR)/pnr_macro_rows.tcl
 export SX_MACRO_COLUMNS    = 5
 export SX_MACRO_CHANNEL    = 12
