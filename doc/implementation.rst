@@ -2052,16 +2052,16 @@ the flow's global-route report, on estimated parasitics.
      - not run
      - not run
    * - ``sx_out_gather``
-     - 22,865 after synthesis
+     - 22,075
      - 0
-     - not reached
-     - not reached
-     - 1,403.9 after global routing
-     - no violation after global routing
-     - not reached
-     - 84 min
-     - 8.7 GB
-     - killed in detailed routing, running again from global routing
+     - 3,172
+     - 8,946
+     - 1,427.6 / 1,601.9
+     - 97.3 / 41.7
+     - 0
+     - 129.5 min over two runs
+     - 9.44 GB
+     - passed (detailed routing resumed after an out-of-memory kill)
    * - ``sx_out_dma_part``
      - 24,849
      - 8
@@ -2349,9 +2349,12 @@ them in detailed routing with 3,433 violations left at 80 % of the second
 router iteration. The flow's global-route reports give the writer a worst
 setup slack of 147.0 ps and the gather 1,403.9 ps, with no hold violation in
 either, on estimated parasitics. The store group part and the result writer
-were continued with ``make pnr-resume``, and so was the gather later, which
-had not finished when this document was written (9,365, 1,572 and 1,064
-violations after its first three router iterations).
+were continued with ``make pnr-resume``, and so was the gather later.
+
+The gather passes ``make pnr-check``: 22,075 cells, every net routed, no
+router DRC violation, setup slack 1,427.6 ps at WC and 1,601.9 ps at BC, hold
+slack 97.3 ps and 41.7 ps. Its two runs took 129.5 minutes at a peak of
+9.44 GB.
 
 The result writer part passes ``make pnr-check``. Its resumed detailed
 routing needed seven iterations (6,797, 388, 187, 2, 1, 1 and 0
@@ -2933,14 +2936,12 @@ These checks of the layout were not run or have no result:
   the soft-buffer DMA part routes in its third attempt but fails hold at BC
   by 6.6 ps (see Layout above). Its fourth attempt, with a 30 ps hold
   margin, has not been run.
-- Every passing layout but the store group, result writer and row walk
-  parts ran with the SDC of 59ba27d, whose minimum input delay was counted from the
+- Every passing layout but the store group, result writer, gather and row
+  walk parts ran with the SDC of 59ba27d, whose minimum input delay was counted from the
   ideal clock edge. None of them has been run again with the current SDC, so the hold slack
   of their port paths under the current minimum input delay has not been
   measured.
-- The gather of the output unit was killed by the kernel's out-of-memory
-  handler in detailed routing, and its resume had not finished when this
-  document was written (see Layout above). The accumulation part at 16 lanes a
+- The accumulation part at 16 lanes a
   word and the layer-order ROM are prepared (synthesis by the flow) but
   have not been laid out, because the killed layouts were resumed first
   and a full-core synthesis then held the shared machine to one layout.

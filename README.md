@@ -443,7 +443,7 @@ delays and the port budgets are the same in both.
 | `sx_lookaside_front_part` | `sx_front_ring_regs`, `sx_front_ring` and `sx_host_arbiter` of the lookaside top | 13,708 | 0 | 1,921 / 0 | 16.2 / 323.1 | 38.3 / 48.3 | 0 | 35 min, 5.5 GB | passes (second attempt, 30 % utilization, 50 ps repair margin) |
 | `sx_intake_dma_part` | `sx_intake_dma` with a job queue of 8 | 20,345 | 16 | 2,452 / 4,494 | 442.0 / 529.2 | 48.5 / 8.4 | 0 | 61 min, 8.9 GB | passes (second attempt, hold-buffer limit raised to 50 %) |
 | `sx_out_dma_part` | `sx_out_dma` with 4 queued jobs, completion slots and bursts | 24,849 | 8 | 3,501 / 2,247 | 220.6 / 428.8 | 62.5 / 0.3 | 0 | 108.3 min over two runs (about 23 min of it paused), 9.52 GB | passes (macros placed by hand, RTL of 6d023b3; detailed routing resumed after an out-of-memory kill) |
-| `sx_out_gather` | the gather of `sx_crc_output`, whole | 22,865 after synthesis | 0 | not reached | 1,403.9 after global routing | no violation after global routing | not reached | 84 min, 8.7 GB, killed in detailed routing | killed by the kernel's out-of-memory handler in the second router iteration (RTL of 6d023b3); detailed routing running again (`make pnr-resume`), with 1,064 violations after its third router iteration when this table was written |
+| `sx_out_gather` | the gather of `sx_crc_output`, whole | 22,075 | 0 | 3,172 / 0 | 1,427.6 / 1,601.9 | 97.3 / 41.7 | 0 | 129.5 min over two runs, 9.44 GB | passes (RTL of 6d023b3; detailed routing resumed after an out-of-memory kill) |
 | `sx_layer_rom` | the layer-order ROM of `sx_layer_seq`, whole | 25,960 after synthesis | 0 | not run | not run | not run | not run | not run | not run, no layout slot in which it could finish |
 
 Rows without a note ran on 50d1201 or later, the lane, intake,
@@ -487,10 +487,10 @@ Coverage and proofs (in CI):
 
 | Quantity | Measured | Target | Make target |
 |---|---|---|---|
-| lines of the shipped RTL | 98.6 % (5,311 of 5,387) | 90 % | `make coverage` |
-| branches of the shipped RTL | 98.3 % (19,568 of 19,905) | 90 % | `make coverage` |
+| lines of the shipped RTL | 98.6 % (5,376 of 5,452) | 90 % | `make coverage` |
+| branches of the shipped RTL | 98.3 % (19,776 of 20,113) | 90 % | `make coverage` |
 | cover points of the test plan hit | 67 of 67 | every point | `make coverage` |
-| proofs | 20 of 20 pass: 5 unbounded (k-induction), 4 FIFO depths (PDR), 11 bounded (the shifter at 7 cycles, the output order at 11, the epoch commit at 16, the rate-recovery count at 29 and 36 for two listed jobs with free handshakes, the rate-recovery sums and counts at 28 to 37 for five listed jobs and the count at 57 for a sixth, every offer taken at once); rate recovery outside the listed jobs is simulated, not proved | every property of the test plan | `make formal`, 356 s in the CI run below; 600 s with two proofs at a time on a machine at a load average of about 28 |
+| proofs | 20 of 20 pass: 5 unbounded (k-induction), 4 FIFO depths (PDR), 11 bounded (the shifter at 7 cycles, the output order at 11, the epoch commit at 16, the rate-recovery count at 29 and 36 for two listed jobs with free handshakes, the rate-recovery sums and counts at 28 to 37 for five listed jobs and the count at 57 for a sixth, every offer taken at once); rate recovery outside the listed jobs is simulated, not proved | every property of the test plan | `make formal`, 338 s in the CI run below; 600 s with two proofs at a time on a machine at a load average of about 28 |
 | mutants | 30 rows: 26 killed, 2 proved equivalent (rows 19 and 30), 2 waived (rows 28 and 31) | 30, at most two waivers | `make test` (`test-mutants`) |
 
 The top-level testbenches are built with line coverage and the cover
@@ -540,15 +540,12 @@ available, and builds the inline top-level testbench once for `test-top` and
 `make test-slow` (empty, so every target runs in CI). Every Verilator build
 compiles through ccache with its cache in `build/ccache`, so the mutant
 copies reuse the objects of the source tree: a cold `make test-np test-store`
-took 42.8 s and a warm one 21.9 s. `.ci/run` on a clean clone of 60b3735
-took 24.1 minutes on the eight cores of this machine (`make -j3 lint elab
-test` 1,083 s, `make coverage` 5 s, `make formal` 356 s), with a layout on
-four cores and a full-core synthesis beside it. It failed on one case,
-`test-faults` `array_failed`, whose closing check read STATUS once in the
-cycles before the intake had taken the last packet; the check now polls
-STATUS, and `make test-faults`, `make test-top` and `make test-soak-short`
-were run again after that change and pass apart from the listed intake
-target lines. A clean clone of 50d1201 under
+took 42.8 s and a warm one 21.9 s. `.ci/run` on a clean clone of 6786fd9, whose RTL is the RTL of this
+README, took 39.6 minutes on the eight cores of this machine (`make -j3
+lint elab test` 2,034 s, `make coverage` 5 s, `make formal` 338 s), with
+two layouts beside it for most of the run, and passed: 1,056 lines pass and
+the 14 failing lines are all listed known issues. Later commits change
+documents and the text of listed known issues only. target lines. A clean clone of 50d1201 under
 `taskset -c 0,1` with `TEST_JOBS=2` took 48.3 minutes (`make -j3 lint elab
 test` 2,716 s, `make coverage` 6 s, `make formal` 174 s) against the
 120-minute limit of CI, and passed, with layouts and builds loading the
@@ -624,7 +621,7 @@ summary:
   of the RTL was searched only for casts of a one-bit select, and the
   gate-level decode is the check that would find another such difference.
 - Layout (`make pnr`): eighteen runs pass with the earlier SDC of 59ba27d,
-  and three with the current SDC. The node-processor group part passes at its third attempt, run
+  and four with the current SDC. The node-processor group part passes at its third attempt, run
   first with no other layout or full-core synthesis beside it. The store bank part was stopped twice in
   detailed placement (its macros spread over the die), and the soft-buffer
   DMA part twice in clock tree synthesis. The store is now laid out
@@ -632,10 +629,10 @@ summary:
   attempt with a 30 ps hold margin and the current SDC. The soft-buffer
   DMA part, with its macros placed by hand and the current SDC, routes
   cleanly in its third attempt and fails hold at BC by 6.6 ps into a slot
-  macro. The gather of the output unit was killed by the kernel's
-  out-of-memory handler in detailed routing and is running again from
-  global routing. The result writer part, resumed after the same kill,
-  passes, and so does the row walk part of the rate recovery. The
+  macro. The gather of the output unit and the result writer part, each
+  resumed once after the kernel's out-of-memory handler stopped its
+  detailed routing, pass, and so does the row walk part of the rate
+  recovery. The
   accumulation at 16 lanes a word and the layer-order ROM are prepared but
   have no layout. At BC the flow warns that three arcs of
   the fast library are missing from the slow one.
