@@ -2074,16 +2074,16 @@ the flow's global-route report, on estimated parasitics.
      - 9.52 GB
      - passed, resumed once after an out-of-memory kill
    * - ``sx_layer_rom``
-     - 25,960 after synthesis
+     - 24,677 placed
      - 0
+     - 2,575
      - not reached
-     - not reached
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
+     - 644.6 after global routing
+     - no violation after global routing
+     - 28,749 after the first router iteration
+     - 54 min, stopped
+     - 8.6 GB
+     - stopped in detailed routing (first attempt)
 
 The lookaside front part passes at 30 % utilization with a setup margin of
 50 ps in timing repair, on three cores beside another layout. Its first
@@ -2374,10 +2374,17 @@ router needed four iterations (4,475, 485, 267 and 0 violations). Its worst
 setup path at both corners runs from the register ``use_ptr`` to the output
 ``runs_ready`` (69.3 ps at WC), a path to a port of the part, timed against
 the port budget of the SDC. Its worst hold path runs from ``rank_map[10]``
-into the stand-in's read-data register. The accumulation part
-at 16 lanes a word (41,667 cells and 16 macros) and the layer-order ROM
-(25,960 cells, on the RTL of f686afa) have been synthesized by the flow and
-not laid out.
+into the stand-in's read-data register. The accumulation part at 16 lanes
+a word (41,667 cells and 16 macros) has been synthesized by the flow and not
+laid out.
+
+The layer-order ROM ran once, late, on the RTL of 6d023b3 at the shared
+34 % utilization. It placed 24,677 cells, and global routing gave a worst
+setup slack of 644.6 ps with no hold violation, but the first iteration of
+detailed routing left 28,749 violations (20.7 minutes at 8.6 GB), and the
+run was stopped in the second because it could not finish in the session.
+The next attempt should run alone at a lower utilization and placement
+density, as the intake part did.
 
 The context table part and the combine pass part ran side by side on two
 cores each and pass. The context table part has its worst setup path at WC
@@ -2941,10 +2948,11 @@ These checks of the layout were not run or have no result:
   ideal clock edge. None of them has been run again with the current SDC, so the hold slack
   of their port paths under the current minimum input delay has not been
   measured.
-- The accumulation part at 16 lanes a
-  word and the layer-order ROM are prepared (synthesis by the flow) but
-  have not been laid out, because the killed layouts were resumed first
-  and a full-core synthesis then held the shared machine to one layout.
+- The accumulation part at 16 lanes a word is prepared (synthesis by the
+  flow) but has not been laid out, because the killed layouts were resumed
+  first and a full-core synthesis then held the shared machine to one
+  layout. The layer-order ROM's first attempt was stopped in detailed
+  routing (see Layout above).
 - The rate recovery's accumulation is laid out only at four lanes a word,
   with two of the six mux stages of its lane rotates and combiner window.
   ``sx_intake_dma`` is laid out only through its part with a job queue of
