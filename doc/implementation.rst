@@ -2081,7 +2081,7 @@ the flow's global-route report, on estimated parasitics.
      - 644.6 after global routing
      - no violation after global routing
      - 28,749 after the first router iteration
-     - 54 min, stopped
+     - 31 min, stopped
      - 8.6 GB
      - stopped in detailed routing (first attempt)
 

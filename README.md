@@ -444,7 +444,7 @@ delays and the port budgets are the same in both.
 | `sx_intake_dma_part` | `sx_intake_dma` with a job queue of 8 | 20,345 | 16 | 2,452 / 4,494 | 442.0 / 529.2 | 48.5 / 8.4 | 0 | 61 min, 8.9 GB | passes (second attempt, hold-buffer limit raised to 50 %) |
 | `sx_out_dma_part` | `sx_out_dma` with 4 queued jobs, completion slots and bursts | 24,849 | 8 | 3,501 / 2,247 | 220.6 / 428.8 | 62.5 / 0.3 | 0 | 108.3 min over two runs (about 23 min of it paused), 9.52 GB | passes (macros placed by hand, RTL of 6d023b3; detailed routing resumed after an out-of-memory kill) |
 | `sx_out_gather` | the gather of `sx_crc_output`, whole | 22,075 | 0 | 3,172 / 0 | 1,427.6 / 1,601.9 | 97.3 / 41.7 | 0 | 129.5 min over two runs, 9.44 GB | passes (RTL of 6d023b3; detailed routing resumed after an out-of-memory kill) |
-| `sx_layer_rom` | the layer-order ROM of `sx_layer_seq`, whole | 24,677 placed | 0 | 2,575 / 0 | 644.6 after global routing | no violation after global routing | 28,749 after the first router iteration | 54 min, 8.6 GB, stopped in detailed routing | first attempt (RTL of 6d023b3, 34 % utilization), stopped at the end of the session in its second router iteration; next step a lower utilization and placement density, as for the intake part |
+| `sx_layer_rom` | the layer-order ROM of `sx_layer_seq`, whole | 24,677 placed | 0 | 2,575 / 0 | 644.6 after global routing | no violation after global routing | 28,749 after the first router iteration | 31 min, 8.6 GB, stopped in detailed routing | first attempt (RTL of 6d023b3, 34 % utilization), stopped at the end of the session in its second router iteration; next step a lower utilization and placement density, as for the intake part |
 
 Rows without a note ran on 50d1201 or later, the lane, intake,
 calculator, accumulation, combiner and lookaside rows on fa0d56a with the
