@@ -842,6 +842,23 @@ def suite_reject_held():
     return [case]
 
 
+def held_abort_case(name, seed, key, note):
+    """Start a case of one job an epoch with job 0 and its retransmission.
+
+    Job 0 decodes in epoch 0 and job 1, its rv 2 retransmission on the same
+    slot, waits at the head of the queue for that epoch, so a lane fault
+    aborts epoch 0 and cancels every job behind it. Returns the case and the
+    transport block size, which the jobs behind use too.
+    """
+    case = Case(name, seed)
+    case.config = Config(epoch_jobs=1)
+    a = tbs_for(2, 36, 1, "many")
+    case.add(key, a, rate=0.5, qm=2, slot=0, channel="mild", max_iter=4, note=note)
+    case.add(key, a, rv=2, new_data=False, rate=0.5, qm=2, slot=0, channel="mild", max_iter=4,
+             note="waits for epoch 0")
+    return case, a
+
+
 def suite_abort_held():
     """Cancelled jobs whose packets stream in while the result side is held.
 
@@ -851,13 +868,7 @@ def suite_abort_held():
     of 300 beats. The runs hold the result side until the packet of job 11
     has been taken.
     """
-    case = Case("drain", SEED + 970)
-    case.config = Config(epoch_jobs=1)
-    a = tbs_for(2, 36, 1, "many")
-    case.add("x", a, rate=0.5, qm=2, slot=0, channel="mild", max_iter=4,
-             note="decoded in epoch 0, aborted")
-    case.add("x", a, rv=2, new_data=False, rate=0.5, qm=2, slot=0, channel="mild", max_iter=4,
-             note="waits for epoch 0")
+    case, a = held_abort_case("drain", SEED + 970, "x", "decoded in epoch 0, aborted")
     for number in range(2, 12):
         case.add(("d", number), a, rate=0.5, qm=2, g=19200, slot=number, channel="clean",
                  max_iter=4, note="packet of 300 beats")
@@ -875,13 +886,7 @@ def suite_abort_twice():
     The next sweep fails while the cancelled results wait, and aborts the new
     epoch of job 0. Every packet has nine beats, 180 in the first pass.
     """
-    case = Case("window", SEED + 980)
-    case.config = Config(epoch_jobs=1)
-    a = tbs_for(2, 36, 1, "many")
-    case.add("y", a, rate=0.5, qm=2, slot=0, channel="mild", max_iter=4,
-             note="decoded in epoch 0, aborted twice")
-    case.add("y", a, rv=2, new_data=False, rate=0.5, qm=2, slot=0, channel="mild", max_iter=4,
-             note="waits for epoch 0")
+    case, a = held_abort_case("window", SEED + 980, "y", "decoded in epoch 0, aborted twice")
     for number in range(2, 20):
         case.add(("w", number), a, rate=0.5, qm=2, slot=number,
                  channel="clean" if number % 3 else "mild", max_iter=4)
