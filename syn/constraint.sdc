@@ -24,21 +24,16 @@ foreach pin [all_registers -edge_triggered -clock_pins] {
 }
 set reference_pin [get_pins [lindex [lsort -dictionary $flop_clock_pins] 0]]
 
-# In the unit, every input of a part is driven by a register on the same
-# clock tree as the registers that capture it. The minimum input delay is
-# therefore counted from the clock pin of the reference register, so that it
-# carries the insertion delay of the part's own tree at each corner, as the
-# launching register would. Without it, a port launched from the ideal clock
-# edge meets capture registers about 370 ps later (sx_sb_dma_part at WC).
-# OpenSTA keeps one reference pin for both delays of a port on one clock, so
-# the maximum input delay is given on the virtual clock clk_port of the same
-# period. It stays counted from the ideal edge, as before.
-create_clock -name clk_port -period $clock_period
-
-set_input_delay  -clock clk_port -max $input_max $data_inputs
-set_input_delay  -clock clk -min $input_min -reference_pin $reference_pin -add_delay $data_inputs
-set_output_delay -clock clk -max $output_max [all_outputs]
-set_output_delay -clock clk -min $output_min [all_outputs]
+# Every port of a part faces a register on the same clock tree as its own
+# registers. Both delays of each port are therefore counted from the clock
+# pin of the reference register, so that after clock tree synthesis they
+# carry the insertion delay of that tree at each corner, as the register on
+# the far side would. The clocks are ideal before then, and the reference
+# adds nothing.
+set_input_delay  -clock clk -max $input_max  -reference_pin $reference_pin $data_inputs
+set_input_delay  -clock clk -min $input_min  -reference_pin $reference_pin -add_delay $data_inputs
+set_output_delay -clock clk -max $output_max -reference_pin $reference_pin [all_outputs]
+set_output_delay -clock clk -min $output_min -reference_pin $reference_pin -add_delay [all_outputs]
 
 # Port drive and load
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
