@@ -49,6 +49,11 @@ synthesizes.
    * - ``sx_seq_top``, ``sx_shift_top``, ``sx_np_top``, ``sx_ldpc_inline``
      - the unit itself (flat ports)
 
+The flat unit tops ``sx_seq_top``, ``sx_shift_top`` and ``sx_np_top`` are
+wrappers for synthesis like those in ``syn/wrappers/``. Their ports carry no
+specification beyond the assertions of the checkers bound to the units
+inside them.
+
 The RAM wrappers ``sx_ram_1r1w`` and ``sx_ram_1rw`` instantiate the platform
 macros ``fakeregfile_128x64`` and ``fakeram7_64x256`` when
 ``SX_ASAP7_MACROS`` is defined and an array holds more than 4,096 bits. Both

@@ -260,17 +260,18 @@ pushed again.
      - SLOT
    * - 1
      - [29:24]
-     - highest iteration count over the job's code blocks
+     - highest iteration count over the job's code blocks (valid from DONE)
    * - 2 to 6
      - 
      - CB_OK bitmap: bit r of the 160-bit field (word 2 bit 0 is r = 0) is set
-       when code block r ended with a zero syndrome and a passing CRC
+       when code block r ended with a zero syndrome and a passing CRC (valid
+       from DONE)
    * - 7
      - [0]
-     - TB_OK, the transport-block CRC passed
+     - TB_OK, the transport-block CRC passed (valid from DONE)
    * - 7
      - [15:8]
-     - number of code blocks that failed
+     - number of code blocks that failed (valid from DONE)
 
 Rejection
 ---------
@@ -324,10 +325,16 @@ Code 5 cannot occur for a descriptor that passes the earlier rows, because
 the segmentation bounds K' by Kb x 384. It is kept as a check. Codes 1 to 6
 and 8 to 11 are decided from the descriptor. Code 7 is decided
 when the job would start, because it depends on the HARQ context at that
-moment. A rejected job does not start and belongs to no epoch. Its result is
-final when it is sent (status REJECTED), commit and abort messages never apply
-to it, and its epoch fields carry the open epoch number for information
-only.
+moment. A retransmission whose K' or Ncb differs from those of the job that
+wrote the half it reads is not rejected, and its result is undefined.
+
+A rejected job does not start and belongs to no epoch. Its result is final
+when it is sent (status REJECTED), commit and abort messages never apply to
+it, and its epoch fields carry the value of STATUS.EPOCH when it left the
+queue, for information only. In the inline variant, RESULT is set, and the
+job's entry reads REJECTED, two cycles after the handshake of the packet's
+trailer, or three when a code-block result is recorded in the cycle of the
+handshake.
 
 Transport-block arithmetic
 --------------------------
@@ -403,6 +410,10 @@ byte address
 
   SB_BASE + (s << SLOT_SHIFT) + (h << HALF_SHIFT) + (r << CB_SHIFT) + p
 
+The fields of SB_LAYOUT read back as stored, after raising or lowering.
+Change SB_BASE and SB_LAYOUT only while STATUS.OUTSTANDING is zero. Committed
+halves are then addressed with the new values.
+
 Every read and write is an INCR burst of 64-byte beats (AxSIZE 6, AxBURST 1,
 AxCACHE 0011, AxPROT 000) at a 1 KiB-aligned address, within one 1 KiB block
 of a code block. A burst has 16 beats (AxLEN 15), except in the block that
@@ -446,9 +457,9 @@ A retransmission that finds no written half decodes its own LLRs alone. A
 slot with no committed half writes half 0. A job rejected for HARQ_MISMATCH
 leaves the context unchanged. Spans and reads use the job's own Ncb.
 
-The coverage that a half records is the union of its stored coverage and the
-columns reached by the job's longest transmission (E of the last code
-block), so every code block of a job writes the same bursts. The active rows
+The coverage that a half records is the union of its stored coverage (none
+for new data) and the columns reached by the job's longest transmission (E of
+the last code block), so every code block of a job writes the same bursts. The active rows
 of code block r are taken from the stored coverage and code block r's own
 transmission. A job's first read of a slot is issued only after every earlier write to that
 slot has its write response, counting each write burst from the moment its
@@ -660,7 +671,8 @@ and wrap at 256. An epoch opens with the first job that starts after the
 previous epoch closed, and closes after EPOCH_JOBS jobs, when the queue holds
 no job that could start, or on EPOCH_CLOSE. A job's epoch is the open epoch
 when it starts. At most four epochs are uncommitted, and at that limit no job
-starts.
+starts. A job that waits only for CTRL.ENABLE counts as one that could start.
+To close the epoch while such a job waits, write CTRL.EPOCH_CLOSE.
 
 An epoch has drained when every code block of its jobs has been decoded and
 read out and every soft-buffer write of its jobs has a write response. It
@@ -800,11 +812,10 @@ PSLVERR. A LOG2 value above 10 written to RING_SIZE or CPL_SIZE is stored as
 10. RING_HEAD and CPL_TAIL keep the bits below LOG2 + 1 of the value written,
 and RING_TAIL and CPL_HEAD count modulo 2 to the LOG2 + 1, so a full ring is
 told apart from an empty one. IRQ_STATUS bit 6 (DESC_ERROR) and bit 7
-(COMPLETION), with their enables in IRQ_ENABLE, exist in this variant only.
-In the inline variant the ring registers are unmapped, IRQ_STATUS bits 6 and
-7 read as zero and IRQ_ENABLE bit 7 reads as zero. In this variant RESULT,
-COMMIT and ABORT (IRQ_STATUS bits 0 to 2) are set by the completion ring, as
-described under "Results and completions".
+(COMPLETION) exist in this variant only. In the inline variant the ring
+registers are unmapped and IRQ_STATUS bits 6 and 7 read as zero. In this
+variant RESULT, COMMIT and ABORT (IRQ_STATUS bits 0 to 2) are set by the
+completion ring, as described under "Results and completions".
 
 The ring registers (0x060 to 0x084) and the refused job registers complete in
 two cycles as described under "Registers". Every other access is passed
@@ -826,7 +837,8 @@ of one multiplexer on the APB path, so the separate block is kept.
 
 Set RING_BASE, RING_SIZE, CPL_BASE and CPL_SIZE while the rings are empty
 (RING_HEAD equal to RING_TAIL, and no completion outstanding). The indices
-keep their values when the size changes.
+keep their values when the size changes. Lower a size only while both
+indices of that ring are below twice the new size.
 
 Descriptor ring
 ~~~~~~~~~~~~~~~
@@ -878,9 +890,9 @@ of the core across job boundaries. Each burst ends at a 1 KiB boundary, so
 every burst of a packet has 16 beats except possibly its first and its last.
 Up to 16 bursts are outstanding and at most 32 are between issue and the
 core. A burst is issued only when the block's 256-beat buffer has room for
-all of its beats, so read data is never refused
-(``m_host_rready`` is high outside reset). The beats of a burst are passed to
-the core only once the whole burst has arrived. With bursts of 16 beats, 256
+all of its beats, so read data is never refused (``m_host_rready`` is high
+while any host read is outstanding). The beats of a burst are passed to the
+core only once the whole burst has arrived. With bursts of 16 beats, 256
 beats cover a round trip of 200 cycles of read latency, the 16 cycles in which
 a burst arrives and a few cycles of the block's own pipeline, so the reads can
 sustain one beat (64 LLRs) a cycle.

@@ -645,9 +645,8 @@ reading below.
   ``dv/protocol/sx_epoch_msg.m``). A cancelled result without an abort message
   fails the run.
 - Rejected and array-failed results are final when they arrive and take no
-  part in commit or abort. A job rejected at its start (HARQ_MISMATCH) has an
-  epoch, which may hold no other job, so a commit must only name an epoch that
-  some result carried.
+  part in commit or abort. A commit must only name an epoch that some result
+  carried.
 - The result trailer may be sent before the job's last write response, so the
   status table's error field must hold every error of the trailer and may hold
   more. IRQ_STATUS.SB_ERROR must be set exactly when the memory model answered
