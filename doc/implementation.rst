@@ -68,21 +68,17 @@ the cycle and outputs are sampled 40 % before its end, so a path from a port
 to a register, or from a register to a port, has 1,800 ps and a path through
 the unit has 600 ps.
 
-In the product, an input of a unit or a layout part is driven by a register
-on the same clock tree as the registers that capture it. The minimum input
-delay is therefore counted from the clock pin of a reference register of the
-design (the first flip-flop by name, macros excluded), so that after clock
-tree synthesis it carries the insertion delay of the design's own tree at
-each corner, as the launching register would. Before clock tree synthesis,
-and in ``make synth``, the clocks are ideal and the reference adds nothing.
-OpenSTA keeps one reference pin for both delays of a port on one clock, so
-the maximum input delay is given on the virtual clock ``clk_port`` of the
-same period, and it stays counted from the ideal clock edge. The maximum
-delays, the output delays and the port budgets are those of the earlier SDC.
-A port-to-register path is therefore checked for setup against the capture
-register's insertion delay as margin. Where the flow propagates every clock,
-OpenROAD warns that the virtual clock cannot be propagated (STA-0450), which
-leaves it ideal as intended.
+In the product, every port of a unit or a layout part faces a register on the
+same clock tree as the part's own registers. The maximum and minimum delays
+of every port, input and output, are therefore counted from the clock pin of
+a reference register of the design (the first flip-flop by name, macros
+excluded). After clock tree synthesis both delays carry the insertion delay
+of the part's own tree at each corner, so the register on the far side of a
+port is modelled at the same latency as the part's own registers. A path
+from a port to a register, and one from a register to a port, then has
+exactly its 1,800 ps, with no margin from the insertion delay. Before clock
+tree synthesis, and in ``make synth``, the clocks are ideal and the reference
+adds nothing.
 
 .. list-table::
    :header-rows: 1
@@ -91,13 +87,12 @@ leaves it ideal as intended.
      - Value
    * - clock ``clk``
      - period 3,000 ps, no uncertainty
-   * - virtual clock ``clk_port``
-     - period 3,000 ps, launches the maximum input delays
    * - input delay, every input except ``clk``
-     - maximum 1,200 ps on ``clk_port``, minimum 150 ps on ``clk`` from the
-       clock pin of the reference register
+     - maximum 1,200 ps, minimum 150 ps, from the clock pin of the reference
+       register
    * - output delay, every output
-     - maximum 1,200 ps, minimum 150 ps
+     - maximum 1,200 ps, minimum 150 ps, from the clock pin of the reference
+       register
    * - input drive
      - ``BUFx2_ASAP7_75t_R``
    * - output load
@@ -569,18 +564,18 @@ layouts take the sources of the lookaside top::
 
 The read data of ``sx_intake_dma_part`` and the result stream of
 ``sx_out_dma_part`` reach the write data of their beat-buffer macros from
-ports. Under the earlier SDC, whose minimum input delay of 150 ps was counted
-from the ideal clock edge, and a clock latency of about 370 ps at WC, about
-1,400 endpoints of the reader part were short of hold by up to 213 ps after
-clock tree synthesis, and closing them took about 4,700 hold buffers.
+ports. Under the SDC of 59ba27d, whose minimum input delay of 150 ps was
+counted from the ideal clock edge, and a clock latency of about 370 ps at WC,
+about 1,400 endpoints of the reader part were short of hold by up to 213 ps
+after clock tree synthesis, and closing them took about 4,700 hold buffers.
 ``repair_timing`` adds at most 20 % of the instances as buffers unless told
 otherwise, so the reader, result writer and soft-buffer DMA parts load
 ``syn/pnr_buffer_limit.tcl`` before clock tree synthesis and global routing
 to raise the limit to 50 % (``SX_MAX_BUFFER_PERCENT`` in ``syn/config.mk``).
 The hook is copied into the layout's work folder with the other settings. The
-passing run of the reader part read the same file from the repository. The
-minimum input delay now carries the insertion delay of the part's own clock
-tree (see Constraints).
+passing run of the reader part read the same file from the repository. Every
+port delay now carries the insertion delay of the part's own clock tree (see
+Constraints).
 
 A part can replace a module of the RTL by a stand-in, a file of the same name
 in ``syn/wrappers/<part>/``, which ``make pnr`` uses in place of the RTL file.
@@ -1792,10 +1787,13 @@ kept at a load of 11 to 22. The later parts ran two at a time with
 of the routed design without fill, decap and tap cells, and the area is the
 cells' own area. Run time and peak memory are those of the whole flow
 (``time.log``, summed over a resumed layout's runs). The store group,
-soft-buffer DMA, result writer, gather and row walk runs ran up to three at a time
-with ``PNR_CORES=3`` and the current SDC. Every other run ran with the SDC
-of 59ba27d, whose minimum input delay was counted from the ideal clock edge
-(see Constraints). A row with "after synthesis" gives the cell count of the flow's
+soft-buffer DMA, result writer, gather and row walk runs ran up to three at a
+time with ``PNR_CORES=3``. They and the layer-order ROM's run used the SDC of
+dc4e149, which counted the minimum input delay from the reference register
+and the maximum input delay and the output delays from the ideal clock edge.
+Every other run used the SDC of 59ba27d, which counted every port delay from
+the ideal clock edge. No layout has run with the current SDC (see
+Constraints). A row with "after synthesis" gives the cell count of the flow's
 synthesis (macros included), and a slack "after global routing" is that of
 the flow's global-route report, on estimated parasitics.
 
@@ -2227,7 +2225,7 @@ PNR_STEP=floorplan`` set them in a block of 65.8 by 69.2 µm in the middle of a
 with 12 µm channels between the back-to-back pairs.
 
 The first layout (``make pnr PNR_UNIT=sx_store_group_part PNR_CORES=4``,
-with the current SDC, on the RTL of this document) routed every net with no
+with the SDC of dc4e149, on the RTL of this document) routed every net with no
 router DRC violation in 42 minutes at a peak of 6.1 GB, and meets setup by
 813.6 ps at WC and 1,263.0 ps at BC. It fails hold at BC by 11.6 ps, from a
 test-data register of the scatter (``test_data_q[38]``) into the write data
@@ -2319,7 +2317,7 @@ A third attempt is prepared. Its 24 macros are placed by hand in three rows
 of eight, one RAM row a macro row (``syn/pnr_macro_rows.tcl``), and ``make
 pnr-step PNR_UNIT=sx_sb_dma_part PNR_STEP=floorplan`` set them in a block of
 102.9 by 104.8 µm in the middle of the 195.5 µm die, with 12 µm channels
-between the back-to-back pairs. It runs with the current SDC, whose minimum
+between the back-to-back pairs. It ran with the SDC of dc4e149, whose minimum
 input delay carries the part's own clock-tree insertion, so the read data
 ``sb_rdata`` no longer arrives about 370 ps ahead of the clock of ``r_data``,
 and with the hold-buffer limit raised to 50 % as in the LLR reader part.
@@ -2944,15 +2942,17 @@ These checks of the layout were not run or have no result:
   HARQ planner, column staging, context table and combine pass parts, the
   intake part, the lookaside front part and the LLR reader part, and the
   node-processor group part at its third attempt. The store group part,
-  the result writer part and the row walk part pass with the current SDC. The store bank part has not finished, and
+  the result writer part and the row walk part pass with the SDC of
+  dc4e149. The store bank part has not finished, and
   the soft-buffer DMA part routes in its third attempt but fails hold at BC
   by 6.6 ps (see Layout above). Its fourth attempt, with a 30 ps hold
   margin, has not been run.
-- Every passing layout but the store group, result writer, gather and row
-  walk parts ran with the SDC of 59ba27d, whose minimum input delay was counted from the
-  ideal clock edge. None of them has been run again with the current SDC, so the hold slack
-  of their port paths under the current minimum input delay has not been
-  measured.
+- No layout has run with the current SDC. The store group, result writer,
+  gather and row walk parts passed with the SDC of dc4e149, whose maximum
+  input delay and output delays were counted from the ideal clock edge, and
+  every other passing layout with the SDC of 59ba27d, whose port delays were
+  all counted from it. The setup and hold slack of their port paths under
+  the current SDC has not been measured.
 - The accumulation part at 16 lanes a word is prepared (synthesis by the
   flow) but has not been laid out, because the killed layouts were resumed
   first and a full-core synthesis then held the shared machine to one
