@@ -57,6 +57,11 @@ PROGRESS_MOVES = 5000
 ANNEAL_START = 2.0
 ANNEAL_END = 0.02
 
+# Sets that rv sequences reach, evaluated in chunks of RV_CHUNK, and the three-run examples
+RV_CHUNK = 500
+RV_EXAMPLES = ((1, 776, (930, 134, 132)), (1, 776, (840, 190, 106)),
+               (2, 272, (386, 124, 172)), (2, 272, (392, 136, 84)))
+
 # Grid of the iteration-time requirement
 GRID_ZC = (384, 208, 36)
 RATES = (Fraction(1, 3), Fraction(1, 2), Fraction(2, 3), Fraction(9, 10))
@@ -173,6 +178,76 @@ def grid_sets():
                 union = frozenset().union(*(arcs[rv] for rv in rvs))
                 points.append(dict(point, rvs=rvs, kind=kind, active=tuple(sorted(union))))
     return points
+
+
+# Active-row sets that rv sequences reach
+
+
+def smallest_limits(bg):
+    """Smallest A of every lifting size and code block count C that the base graph takes.
+
+    BG1 takes A above 292 and BG2 A up to 3824 (TS 38.212 7.2.2). Two code
+    blocks give the smallest blocks of any C above one, so A stops there.
+    """
+    smallest = {}
+    low, high = (293, 2 * 8424 - 24) if bg == 1 else (24, 3824)
+    for a in range(low, high + 1):
+        info = getCBSInfo(a + (16 if a <= 3824 else 24), bg)
+        key = (int(info["Zc"]), int(info["C"]))
+        smallest.setdefault(key, a)
+    return smallest
+
+
+def buffer_layouts(bg):
+    """Every (k0 column of rv 1, 2 and 3, last column) with its first lifting size and Ncb.
+
+    Ncb is N with the full buffer, or floor(TBS_LBRM / (C * 2/3)) below N with
+    a limited buffer, for every TBS_LBRM of at least A.
+    """
+    width = COLUMNS[bg] - 2
+    numerators = [k0_numerator(bg, rv) for rv in (1, 2, 3)]
+    layouts = {}
+    for (zc, blocks), a in sorted(smallest_limits(bg).items()):
+        n = width * zc
+        sizes = {3 * t // (2 * blocks) for t in range(a, (2 * blocks * n) // 3 + 2)}
+        for ncb in sorted({min(n, s) for s in sizes} | {n}):
+            key = tuple(2 + x * ncb // n for x in numerators) + (2 + (ncb - 1) // zc,)
+            layouts.setdefault(key, (zc, ncb))
+    return layouts
+
+
+def arc_masks(start, last, parity):
+    """Active rows of every arc of columns from start, wrapping after the last column to 2."""
+    row_of = {c: r for r, c in enumerate(parity) if c is not None}
+    columns = list(range(start, last + 1)) + list(range(2, start))
+    masks, mask = set(), (1 << CORE_ROWS) - 1
+    for column in columns:
+        mask |= 1 << row_of[column] if column in row_of else 0
+        masks.add(mask)
+    return masks
+
+
+def rv_sets(bg):
+    """Every active-row set of rv 0 new data followed by any rvs with any E.
+
+    A transmission covers the columns from its k0 column to the column of its
+    last LLR, wrapping at Ncb, so the transmissions of one rv reach a set of
+    nested arcs and a soft buffer holds the longest arc of each rv it took.
+    Returns the sets as sorted row tuples, each with the first layout,
+    lifting size and Ncb found to reach it.
+    """
+    parity = parity_columns(bg)
+    found = {}
+    for layout, (zc, ncb) in buffer_layouts(bg).items():
+        *starts, last = layout
+        reached = arc_masks(2, last, parity)
+        for start in starts:
+            arcs = arc_masks(start, last, parity) | {0}
+            reached = {a | b for a in reached for b in arcs}
+        for mask in reached:
+            found.setdefault(mask, (layout, zc, ncb))
+    return sorted((tuple(r for r in range(mask.bit_length()) if mask >> r & 1), origin)
+                  for mask, origin in found.items())
 
 
 def sets_by_order(points):
@@ -797,6 +872,26 @@ def build_schedules(points, seed=SEED, budget=MOVES_PER_ROW, jobs=JOBS_MAX):
     return schedules, attempts, record
 
 
+def rv_set_chunk(task):
+    """Cycles and target of a list of sets of one graph on the given orders."""
+    bg, sets, schedules = task
+    rows = load_rows(bg)
+    return bg, [(active, origin) + set_result(schedules, rows, bg, active)[1:3] for active, origin in sets]
+
+
+def evaluate_rv_sets(schedules, jobs=JOBS_MAX):
+    """Cycles and target of every set that rv sequences reach, by graph."""
+    tasks = []
+    for bg in GRAPHS:
+        sets = rv_sets(bg)
+        tasks += [(bg, sets[i:i + RV_CHUNK], schedules) for i in range(0, len(sets), RV_CHUNK)]
+    results = {bg: [] for bg in GRAPHS}
+    with multiprocessing.Pool(max(1, min(jobs, JOBS_MAX))) as pool:
+        for bg, chunk in pool.imap(rv_set_chunk, tasks):
+            results[bg] += chunk
+    return results
+
+
 def order_key(item):
     bg, n, gap_from = item[0]
     return bg, n, gap_from or (-1, -1)
@@ -933,7 +1028,54 @@ layer keeps its read and write orders.
 """
 
 
-def make_report(schedules, attempts, points, rom_bits, two_runs=True, record=None):
+def example_rows(bg, a, transmissions):
+    """Active rows of one code block's transmissions (rv, E) with the full buffer."""
+    info = getCBSInfo(a + (16 if a <= 3824 else 24), bg)
+    zc, k_prime, k = int(info["Zc"]), int(info["CBZ"]), int(info["K"])
+    parity = parity_columns(bg)
+    ncb = (COLUMNS[bg] - 2) * zc
+    return tuple(sorted(frozenset().union(
+        *(arc_rows(bg, zc, k_prime, k, e, rv, ncb, parity) for rv, e in transmissions))))
+
+
+def rv_report(schedules, rows_of):
+    """Report lines on every set that rv sequences reach, by graph and run count."""
+    lines = ["", "Sets that rv sequences reach", ""]
+    lines += textwrap.wrap(
+        "A code block's soft buffer takes rv 0 new data and then any number of transmissions of "
+        "rv 0 to 3 with any E. A transmission reaches the columns from the column of its k0 to "
+        "the column of its last LLR, wrapping from the column of position Ncb - 1 to column 2, "
+        "so the transmissions of one rv reach nested arcs and a set is the union of the longest "
+        "arc of each rv, one arc per rv with rv 0's always present. Ncb is N, or with a limited "
+        "buffer floor(TBS_LBRM / (C * 2/3)) for every TBS_LBRM of at least A, on every lifting "
+        "size and code block count that the graph takes (A above 292 on BG1, up to 3824 on BG2). "
+        "Runs counts the ranges of consecutive active rows. Each set walks the order that the "
+        "sequencer selects for it, and worst is the largest excess over the target, in cycles, with "
+        "a lifting size and Ncb that reach the worst set.", 88)
+    lines += ["", f"{'':<4} {'runs':>4} {'sets':>6} {'miss':>6}  {'worst excess':>12}  worst rows"]
+    results = evaluate_rv_sets(schedules)
+    for bg in GRAPHS:
+        by_runs = {}
+        for active, (_, zc, ncb), period, goal in results[bg]:
+            by_runs.setdefault(len(spans(active)), []).append((period - goal, active, zc, ncb))
+        by_runs["all"] = [item for items in by_runs.values() for item in items]
+        for runs, items in by_runs.items():
+            worst = max(items, key=lambda w: (w[0], [-r for r in w[1]]))
+            misses = sum(item[0] > 0 for item in items)
+            where = f"{span_text(worst[1])} (Zc {worst[2]}, Ncb {worst[3]})" if misses else "-"
+            lines.append(f"BG{bg} {runs:>4} {len(items):>6} {misses:>6}  {float(worst[0]):>12.1f}  {where}")
+    lines += ["", "Examples of three runs: rv 0, 2 and 3 with the full buffer, E = G at Qm 2 and one layer",
+              "",
+              f"{'BG':<3} {'A':>5} {'E of rv 0, 2, 3':>16} {'E':>4} {'cycles':>6} {'target':>7}  rows"]
+    for bg, a, lengths in RV_EXAMPLES:
+        active = example_rows(bg, a, zip((0, 2, 3), lengths))
+        edges, period, goal, _ = set_result(schedules, rows_of[bg], bg, active)
+        lines.append(f"BG{bg} {a:>5} {', '.join(map(str, lengths)):>16} {edges:>4} {period:>6} "
+                     f"{float(goal):>7.1f}  {span_text(active)}")
+    return lines
+
+
+def make_report(schedules, attempts, points, rom_bits, two_runs=True, record=None, rv=True):
     heading = f"{'':<16} BG  layers    E stalls cycles  target  gap  result"
     lines = [
         "Layer schedule report",
@@ -1115,6 +1257,10 @@ def make_report(schedules, attempts, points, rom_bits, two_runs=True, record=Non
         lines.append(f"BG{bg} {count:>6} {misses:>6}  {float(excess):>12.1f}  "
                      f"{span_text(active) if active else 'none'}")
 
+    lines += rv_report(schedules, rows_of) if rv else [
+        "", "Sets that rv sequences reach", "",
+        "The sets that rv sequences reach were not evaluated in this run (--no-rv-sets)."]
+
     lines += ["", "Every gapless row count", "", heading.replace(" " * 16, f"{'rows 0 to n-1':<16}", 1)]
     for bg in GRAPHS:
         rows = rows_of[bg]
@@ -1163,20 +1309,18 @@ def order_json(schedules):
     return "\n".join(lines) + "\n"
 
 
-def write_outputs(schedules, attempts, points, gen_dir, report_path, show=False, two_runs=True,
+def write_outputs(schedules, attempts, points, gen_dir, report_path, show=False, two_runs=True, rv=True,
                   record=None):
     """Write the order package, its JSON copy and the report."""
     import gen_tables
 
     gen_dir.mkdir(parents=True, exist_ok=True)
+    (gen_dir / "sx_layer_order.json").write_text(order_json(schedules))
+    log(f"wrote {gen_dir / 'sx_layer_order.json'}")
     package, rom_bits = gen_tables.layer_order_package(schedules)
-    for name, text in (
-        ("sx_layer_order_pkg.sv", package),
-        ("sx_layer_order.json", order_json(schedules)),
-    ):
-        (gen_dir / name).write_text(text)
-        log(f"wrote {gen_dir / name}")
-    report = make_report(schedules, attempts, points, rom_bits, two_runs, record)
+    (gen_dir / "sx_layer_order_pkg.sv").write_text(package)
+    log(f"wrote {gen_dir / 'sx_layer_order_pkg.sv'}")
+    report = make_report(schedules, attempts, points, rom_bits, two_runs, record, rv)
     report_path.parent.mkdir(parents=True, exist_ok=True)
     report_path.write_text(report)
     log(f"wrote {report_path}")
@@ -1209,6 +1353,8 @@ def main():
                         help="moves per row of a first attempt, twice that on a second")
     parser.add_argument("--jobs", type=int, default=JOBS_MAX,
                         help=f"search processes, at most {JOBS_MAX}")
+    parser.add_argument("--no-rv-sets", action="store_true",
+                        help="leave out the evaluation of the sets that rv sequences reach")
     args = parser.parse_args()
     points = grid_sets()
     log(f"{len(points)} point and set pairs on the grid")
@@ -1219,6 +1365,7 @@ def main():
     else:
         schedules, attempts, record = build_schedules(points, args.seed, args.budget, args.jobs)
     write_outputs(schedules, attempts, points, args.gen, args.report, two_runs=not args.no_two_runs,
+                  rv=not args.no_rv_sets,
                   record=record)
     return 0
 

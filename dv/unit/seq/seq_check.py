@@ -576,6 +576,9 @@ def main():
         verdict = "pass" if cycles <= goal else "miss"
         if cycles > goal:
             errors[case_index].append(f"{cycles} cycles per iteration against {float(goal):.1f}")
+        if "schedule_cycles" in case and cycles != case["schedule_cycles"]:
+            errors[case_index].append(f"{cycles} cycles per iteration where the schedule model "
+                                      f"gives {case['schedule_cycles']}")
         print(f"{case['name']:<28} {edges:>4} {cycles:>7} {model:>6} {float(goal):>7.1f}  "
               f"{verdict}")
 
