@@ -228,20 +228,11 @@ def crc_package():
 # Edge-offset tables by width: a layer's offsets go to the narrowest table that holds its degree
 OFFSET_WIDTHS = (5, 4, 3, 2)
 GAPPED_ORDERS_MAX = 4
-KEY_FIELDS = 2
+ORDER_CLASSES = 1 + GAPPED_ORDERS_MAX
 
 
 def offset_width(degree):
     return max(1, (degree - 1).bit_length())
-
-
-def pack_key(gap_from, row_width):
-    """A gapped order's bound as one word, first gap above second; a first gap alone is padded."""
-    fields = list(gap_from) + [0] * (KEY_FIELDS - len(gap_from))
-    word = 0
-    for field in fields:
-        word = word << row_width | field
-    return word
 
 
 def layer_order_package(schedules, widths=None):
@@ -258,8 +249,8 @@ def layer_order_package(schedules, widths=None):
 
     # Collect the distinct orders of every row, gapless before gapped
     row_width = widths["ROW_W"]
-    never = (1 << (KEY_FIELDS * row_width)) - 1
-    order_base = [[[0] * (1 + GAPPED_ORDERS_MAX) for _ in range(rows_max + 1)] for _ in GRAPHS]
+    never = (1 << (2 * row_width)) - 1
+    order_base = [[[0] * ORDER_CLASSES for _ in range(rows_max + 1)] for _ in GRAPHS]
     gap_from = [[[never] * GAPPED_ORDERS_MAX for _ in range(rows_max + 1)] for _ in GRAPHS]
     layer_row, layer_key = [], []
     distinct = {}
@@ -270,8 +261,8 @@ def layer_order_package(schedules, widths=None):
         orders = [(count, 0, entry) for count, entry in sorted(schedules[bg].items())]
         for count, entries in sorted(gapped.get(bg, {}).items()):
             require(len(entries) <= GAPPED_ORDERS_MAX, f"BG{bg} has {len(entries)} gapped orders of {count}")
-            bounds = [pack_key(entry["gap_from"], row_width) for entry in entries]
-            require(bounds == sorted(set(bounds)) and bounds[-1] < never
+            bounds = [entry["gap_from"][0] << row_width | entry["gap_from"][1] for entry in entries]
+            require(bounds == sorted(set(bounds)) and bounds[0] == 0 and bounds[-1] < never
                     and all(max(entry["gap_from"]) < 1 << row_width for entry in entries),
                     f"BG{bg} gapped orders of {count}: gap_from {[e['gap_from'] for e in entries]}")
             gap_from[g][count][: len(bounds)] = bounds
@@ -281,7 +272,7 @@ def layer_order_package(schedules, widths=None):
             if order_class:
                 order_base[g][count][order_class] = base
             else:
-                order_base[g][count] = [base] * (1 + GAPPED_ORDERS_MAX)
+                order_base[g][count] = [base] * ORDER_CLASSES
             require(sorted(entry["order"]) == list(range(count)), f"BG{bg} order {count}")
             for row, reads, writes in zip(entry["order"], entry["read"], entry["write"]):
                 own = columns[starts[row] : starts[row + 1]]
@@ -322,8 +313,8 @@ def layer_order_package(schedules, widths=None):
     padded = {w: (r + [0] * max(0, 2 - len(r)), wr + [0] * max(0, 2 - len(wr)))
               for w, (r, wr) in tables.items()}
     bits = [
-        ("order bases", len(GRAPHS) * (rows_max + 1) * (1 + GAPPED_ORDERS_MAX) * layer_width),
-        ("gapped order bounds", len(GRAPHS) * (rows_max + 1) * GAPPED_ORDERS_MAX * KEY_FIELDS * widths["ROW_W"]),
+        ("order bases", len(GRAPHS) * (rows_max + 1) * ORDER_CLASSES * layer_width),
+        ("gapped order bounds", len(GRAPHS) * (rows_max + 1) * GAPPED_ORDERS_MAX * 2 * widths["ROW_W"]),
         ("layer rows", len(layer_row) * widths["ROW_W"]),
         ("layer edge bases", len(layer_row) * edge_width),
     ] + [(f"{w}-bit read and write offsets", 2 * len(tables[w][0]) * w) for w in OFFSET_WIDTHS]
@@ -345,12 +336,12 @@ def layer_order_package(schedules, widths=None):
         text += f"  localparam int OFFSET{width}_ENTRIES = {size};\n"
         text += f"  localparam int OFFSET{width}_ADDR_W = {(size - 1).bit_length()};\n"
     text += f"  localparam int GAPPED_ORDERS_MAX = {GAPPED_ORDERS_MAX};\n"
-    text += f"  localparam int ORDER_CLASSES = {1 + GAPPED_ORDERS_MAX};\n"
+    text += f"  localparam int ORDER_CLASSES = {ORDER_CLASSES};\n"
     text += "\n  // First layer entry of each order, by graph, active-row count and class\n"
     text += param("logic [LAYER_ADDR_W-1:0]", "ORDER_BASE", "[GRAPHS][sx_pkg::ROWS_MAX+1][ORDER_CLASSES]",
                   order_base)
     text += "\n  // Lowest first gap {start, end} of each gapped order, all ones where there is none\n"
-    text += param(f"logic [{KEY_FIELDS}*sx_pkg::ROW_W-1:0]", "ORDER_GAP_FROM",
+    text += param("logic [2*sx_pkg::ROW_W-1:0]", "ORDER_GAP_FROM",
                   "[GRAPHS][sx_pkg::ROWS_MAX+1][GAPPED_ORDERS_MAX]", gap_from)
     text += "\n  // Row of each layer and the address of its read and write offsets\n"
     text += param("logic [sx_pkg::ROW_W-1:0]", "LAYER_ROW", "[LAYER_ENTRIES]", layer_row)

@@ -35,8 +35,6 @@ RADIX_STAGES = 4
 EDGE_TO_QUEUE = 7 + RADIX_STAGES
 
 ROWS_MIN = 4
-ROWS_MAX = 46
-KEY_FIELDS = 4
 CORE_ROWS = 4
 GRAPHS = (1, 2)
 COLUMNS = {1: 68, 2: 52}
@@ -61,10 +59,6 @@ ANNEAL_END = 0.02
 
 # Sets that rv sequences reach, evaluated in chunks of RV_CHUNK, and the three-run examples
 RV_CHUNK = 500
-RV_ROUNDS = 4
-RV_BUDGET = 40
-RV_SAMPLE = 16
-RV_SEED_STEP = 500000
 RV_EXAMPLES = ((1, 776, (930, 134, 132)), (1, 776, (840, 190, 106)),
                (2, 272, (386, 124, 172)), (2, 272, (392, 136, 84)))
 
@@ -709,7 +703,6 @@ def check_contract():
 
     package = gen_tables.shared_constants()
     stated = {
-        "ROWS_MAX": (package.get("ROWS_MAX"), ROWS_MAX),
         "READ_TO_WRITE": (package.get("READ_TO_WRITE"), READ_TO_WRITE),
         "LAYERS_IN_FLIGHT": (package.get("LAYERS_IN_FLIGHT"), LAYERS_IN_FLIGHT),
         "walker LAYER_QUEUE_DEPTH": (
@@ -899,126 +892,6 @@ def evaluate_rv_sets(schedules, jobs=JOBS_MAX):
     return results
 
 
-def sample_of(rows, sets, excess, protected, size):
-    """Sets a search holds as its constraint: the protected ones, the worst and an even spread."""
-    missing = [s for s in sets if excess[s] > 0]
-    worst = sorted(missing, key=lambda s: (-excess[s], s))[: size // 2]
-    step = max(1, len(missing) // max(1, size - len(worst)))
-    spread = missing[::step][: size - len(worst)]
-    return sorted(set(protected) | set(worst) | set(spread))
-
-
-def extend_point(task):
-    """Add up to `rounds` gapped orders of one row count, each keyed by a full gap key.
-
-    Each round takes the order whose sets miss by the most cycles in all.
-    Without a window it gives the upper half of that order's missing sets
-    (by gap key) a new order, searched from it against a sample of them, and
-    keeps it only when it meets the target on every grid set it takes and
-    leaves fewer sets missing than before. With a window of w sets, the new
-    order takes the w sets up to the highest missing one, every one of them a
-    constraint, and a second bound hands the sets above back to the old order.
-    It is kept only when no set of the window that met the target misses.
-    """
-    bg, count, sets, protected, schedules, seed, moves, rounds, size = task[:9]
-    part_max = task[9] if len(task) > 9 else 0
-    rows = load_rows(bg)
-    parity = parity_columns(bg)
-    entries = [dict(e, gap_from=list(bound_of(e))) for e in schedules["gapped"].get(bg, {}).get(count, [])]
-    view = {bg: {count: schedules[bg][count]}, "gapped": {bg: {count: entries}}}
-    excess = {}
-    for active in sets:
-        excess[active] = set_result(view, rows, bg, active)[1] - target(rows, active)
-    added, tried = [], set()
-    for round_index in range(rounds):
-        owner = {}
-        for active in sets:
-            owner.setdefault(id(order_of(view, bg, active)), []).append(active)
-        totals = {k: sum(max(0, excess[s]) for s in v) for k, v in owner.items() if k not in tried}
-        if not totals or max(totals.values()) <= 0:
-            break
-        chosen = max(totals, key=lambda k: (totals[k], [-f for f in min(map(gap_key, owner[k]))]))
-        if not part_max:
-            tried.add(chosen)
-        group = sorted(owner[chosen], key=gap_key)
-        entry = order_of(view, bg, group[0])
-        low = bound_of(entry) if entry is not schedules[bg][count] else (0,) * KEY_FIELDS
-        missing = [s for s in group if excess[s] > 0 and gap_key(s) > low]
-        if not missing:
-            tried.add(chosen)
-            continue
-        back = None
-        if part_max:
-            above = [s for s in group if gap_key(s) > low]
-            end = max(i for i, s in enumerate(above) if excess[s] > 0)
-            part = above[max(0, end - part_max + 1): end + 1]
-            split = gap_key(part[0])
-            if end + 1 < len(above):
-                back = dict(entry, gap_from=list(gap_key(above[end + 1])))
-            guard = [s for s in part if s in protected or excess[s] <= 0]
-            sample = part
-        else:
-            split = gap_key(missing[len(missing) // 2])
-            part = [s for s in group if gap_key(s) >= split]
-            guard = [s for s in part if s in protected]
-            sample = sample_of(rows, part, excess, guard, size)
-        if not any(excess[s] > 0 for s in part):
-            tried.add(chosen)
-            continue
-        order, reads, writes, _, _ = search(rows, count, sample, seed + 7919 * round_index, moves,
-                                            entry["order"], f"BG{bg} n = {count} key {split}", parity)
-        candidate = {"gap_from": list(split), "order": order, "read": [reads[r] for r in order],
-                     "write": [writes[r] for r in order]}
-        after = {}
-        for active in part:
-            period = measure(walk_of(order, reads, writes, set(active)))[0]
-            after[active] = period - target(rows, active)
-        before_misses = sum(excess[s] > 0 for s in part)
-        after_misses = sum(after[s] > 0 for s in part)
-        if any(after[s] > 0 for s in guard) or after_misses >= before_misses:
-            log(f"BG{bg} n = {count}: key {split} kept out, {after_misses} of {len(part)} sets "
-                f"would miss against {before_misses}")
-            tried.add(chosen)
-            continue
-        entries.append(candidate)
-        if back is not None:
-            entries.append(back)
-        entries.sort(key=bound_of)
-        added.append(candidate)
-        excess.update(after)
-        log(f"BG{bg} n = {count}: key {split} added, {after_misses} of {len(part)} sets miss "
-            f"against {before_misses}")
-    return bg, count, entries, added
-
-
-def extend_schedules(schedules, points, seed=SEED, budget=RV_BUDGET, jobs=JOBS_MAX, rounds=RV_ROUNDS):
-    """Gapped orders keyed by the first and second gap for the sets that rv sequences reach."""
-    began = time.time()
-    grid = grid_keys(points)
-    tasks = []
-    for bg in GRAPHS:
-        by_count = {}
-        for active, _ in rv_sets(bg):
-            if has_gap(active):
-                by_count.setdefault(active[-1] + 1, []).append(active)
-        for count, sets in sorted(by_count.items()):
-            protected = {s for s in sets if (bg, s) in grid}
-            tasks.append((bg, count, sets, protected, schedules, seed + RV_SEED_STEP + 100 * bg + count,
-                          budget * count, rounds, RV_SAMPLE))
-    tasks.sort(key=lambda t: (-t[1] * len(t[2]), t[0], t[1]))
-    log(f"extending {len(tasks)} row counts by up to {rounds} orders each")
-    extended = {bg: dict(schedules["gapped"].get(bg, {})) for bg in GRAPHS}
-    with multiprocessing.Pool(max(1, min(jobs, JOBS_MAX))) as pool:
-        for done, (bg, count, entries, added) in enumerate(pool.imap_unordered(extend_point, tasks), 1):
-            if added:
-                extended[bg][count] = entries
-            log(f"BG{bg} n = {count}: {len(added)} orders added ({done} of {len(tasks)}, "
-                f"{round(time.time() - began)} s in all)")
-    result = dict(schedules)
-    result["gapped"] = {bg: dict(sorted(extended[bg].items())) for bg in GRAPHS}
-    return result
-
-
 def order_key(item):
     bg, n, gap_from = item[0]
     return bg, n, gap_from or (-1, -1)
@@ -1050,39 +923,18 @@ def has_gap(active):
     return len(active) != active[-1] + 1
 
 
-def gap_key(active):
-    """First and second gap of a set as the walker forms them.
-
-    A gap starts at an inactive row above an active one and ends at the
-    next active row. A missing start or end reads as ROWS_MAX, so a set of
-    two runs below row 45 has its second gap start at its row count.
-    """
-    rows = set(active)
-    falls = [r for r in range(1, ROWS_MAX) if r not in rows and r - 1 in rows]
-    rises = [r for r in range(1, ROWS_MAX) if r in rows and r - 1 not in rows]
-    falls += [ROWS_MAX] * 2
-    rises += [ROWS_MAX] * 2
-    return falls[0], rises[0], falls[1], rises[1]
-
-
-def bound_of(entry):
-    """gap_from of a gapped order as a full key; a first gap alone takes the lowest second gap."""
-    return tuple(entry["gap_from"]) + (0,) * (KEY_FIELDS - len(entry["gap_from"]))
-
-
 def order_of(schedules, bg, active):
     """The order that one active set walks.
 
     A gapless set walks order_n. A gapped set walks the last gapped order of n
-    whose gap_from is at most its gap key (first gap, then second gap), or
-    order_n where n has none.
+    whose gap_from is at most its first gap, or order_n where n has none.
     """
     count = active[-1] + 1
+    gap = first_gap(active)
     chosen = schedules[bg][count]
-    if has_gap(active):
-        key = gap_key(active)
+    if gap[0] < count:
         for entry in schedules.get("gapped", {}).get(bg, {}).get(count, []):
-            if bound_of(entry) <= key:
+            if tuple(entry["gap_from"]) <= gap:
                 chosen = entry
     return chosen
 
@@ -1501,8 +1353,6 @@ def main():
                         help="moves per row of a first attempt, twice that on a second")
     parser.add_argument("--jobs", type=int, default=JOBS_MAX,
                         help=f"search processes, at most {JOBS_MAX}")
-    parser.add_argument("--extend", type=int, default=0, metavar="ROUNDS",
-                        help="add up to ROUNDS gapped orders per row count for the sets of rv sequences")
     parser.add_argument("--no-rv-sets", action="store_true",
                         help="leave out the evaluation of the sets that rv sequences reach")
     args = parser.parse_args()
@@ -1514,12 +1364,6 @@ def main():
         attempts = record = None
     else:
         schedules, attempts, record = build_schedules(points, args.seed, args.budget, args.jobs)
-    if args.extend:
-        import gen_tables
-
-        schedules = extend_schedules(schedules, points, args.seed, RV_BUDGET, args.jobs, args.extend)
-        gen_tables.GAPPED_ORDERS_MAX += args.extend
-        gen_tables.KEY_FIELDS = KEY_FIELDS
     write_outputs(schedules, attempts, points, args.gen, args.report, two_runs=not args.no_two_runs,
                   rv=not args.no_rv_sets,
                   record=record)
