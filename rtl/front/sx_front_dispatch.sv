@@ -66,7 +66,7 @@ module sx_front_dispatch
                      && (gap == '0);
   assign accepted = ctx_valid && ctx_ready;
   assign started = accepted && !ctx_blocked && !ctx_mismatch;
-  assign head_ready = (head_valid && bypass && !ctx_valid) || (accepted && !ctx_blocked);
+  assign head_ready = (head_valid && bypass && !ctx_valid && enable) || (accepted && !ctx_blocked);
 
   // Start request, held until the context table takes it
   always_ff @(posedge clk) begin

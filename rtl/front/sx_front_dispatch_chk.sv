@@ -65,6 +65,12 @@ module sx_front_dispatch_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       dispatch_valid |-> ((dispatch_kind == OUTCOME_REJECTED) == (dispatch_reject != REJ_NONE)));
 
+  // Jobs leave the queue only while CTRL.ENABLE is set, and a request
+  // raised while it was set completes
+  a_leave_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_ready && !(ctx_valid && ctx_ready) |-> enable);
+
   // A blocked answer leaves the head in place
   a_blocked_stays :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -1025,6 +1025,7 @@ module sx_job_front_tb;
 
     // Descriptor rejects leave at once, even with starts held
     ep.start_allowed = 1'b0;
+    write_reg(ADDR_CTRL, 32'h1);
     desc = short_desc(0);
     desc.qm = 3;
     push_job(desc, handle);
@@ -1040,7 +1041,6 @@ module sx_job_front_tb;
     expect_equal("ctx requests", ctx_log.size(), 0);
 
     // Starting the valid job releases the reject behind it
-    write_reg(ADDR_CTRL, 32'h1);
     wait_cycles(20);
     expect_equal("ctx requests with start_allowed low", ctx_log.size(), 0);
     ep.start_allowed = 1'b1;
@@ -1060,6 +1060,55 @@ module sx_job_front_tb;
     push_job(desc, handle);
     wait_taken(4);
     expect_equal("max-iter reject", u_output.records[3].job.reject, REJ_MAX_ITER);
+  endtask
+
+  // Jobs that complete without decoding stay queued while CTRL.ENABLE is clear
+  task automatic test_enable_holds_bypass();
+    handle_t handle;
+    job_desc_t desc;
+    logic [31:0] data;
+    write_reg(ADDR_IRQ_ENABLE, 32'h20);
+    desc = short_desc(0);
+    desc.qm = 3;
+    push_job(desc, handle);
+    push_job(short_desc(1), handle);
+    desc = short_desc(2);
+    desc.tbs = 0;
+    push_job(desc, handle);
+    wait_cycles(300);
+    expect_equal("records of rejected jobs with ENABLE clear", u_intake.records.size(), 0);
+    for (int h = 0; h < 3; h++) check_state(handle_t'(h), JOB_QUEUED);
+    read_reg(ADDR_STATUS, data);
+    expect_equal("STATUS.OUTSTANDING", data[5:0], 3);
+    read_reg(ADDR_IRQ_STATUS, data);
+    if (data[5]) fail("IRQ_STATUS.REJECT set with ENABLE clear");
+
+    // Cancelled jobs stay too
+    pulse_abort();
+    wait_cycles(300);
+    expect_equal("records of cancelled jobs with ENABLE clear", u_intake.records.size(), 0);
+    check_state(1, JOB_QUEUED);
+
+    // ENABLE releases them in order, with no start request
+    write_reg(ADDR_CTRL, 32'h1);
+    wait_taken(3);
+    expect_equal("first reject code", u_output.records[0].job.reject, REJ_QM);
+    expect_equal("cancelled decode", u_output.records[1].decode, 0);
+    expect_equal("cancelled reject", u_output.records[1].job.reject, REJ_NONE);
+    expect_equal("second reject code", u_output.records[2].job.reject, REJ_TBS_RANGE);
+    expect_equal("ctx requests", ctx_log.size(), 0);
+
+    // Array-failed jobs stay while ENABLE is clear
+    write_reg(ADDR_CTRL, 32'h0);
+    ep.mode = MODE_FAILED;
+    push_job(short_desc(3), handle);
+    wait_cycles(300);
+    expect_equal("records of array-failed jobs with ENABLE clear", u_intake.records.size(), 3);
+    check_state(3, JOB_QUEUED);
+    write_reg(ADDR_CTRL, 32'h1);
+    wait_taken(4);
+    expect_equal("array-failed decode", u_output.records[3].decode, 0);
+    expect_equal("jobs started", started_count, 0);
   endtask
 
   // Offset and iteration limit are latched at the push
@@ -1549,6 +1598,7 @@ module sx_job_front_tb;
 
     // Status bits without their enable leave irq low
     pulse_commit(8'd3);
+    write_reg(ADDR_CTRL, 32'h1);
     desc = short_desc(0);
     desc.nl = 0;
     push_job(desc, handle);
@@ -1759,6 +1809,7 @@ module sx_job_front_tb;
   `SX_FRONT_TEST("dispatch_blocked", test_dispatch_blocked)
   `SX_FRONT_TEST("dispatch_mismatch", test_dispatch_mismatch)
   `SX_FRONT_TEST("dispatch_reject", test_dispatch_reject)
+  `SX_FRONT_TEST("enable_holds_bypass", test_enable_holds_bypass)
   `SX_FRONT_TEST("push_latch", test_push_latch)
   `SX_FRONT_TEST("cancel_abort", test_cancel_abort)
   `SX_FRONT_TEST("array_failed", test_array_failed)
@@ -1831,6 +1882,7 @@ module sx_job_front_tb;
         "dispatch_blocked",
         "dispatch_mismatch",
         "dispatch_reject",
+        "enable_holds_bypass",
         "push_latch",
         "cancel_abort",
         "array_failed",
