@@ -19,6 +19,7 @@ module sx_front_dispatch
     input  array_mode_e mode,
     output logic        job_started,
     output epoch_t      job_epoch,
+    output logic        start_blocked,
     // Context start request
     output logic        ctx_valid,
     input  logic        ctx_ready,
@@ -40,8 +41,9 @@ module sx_front_dispatch
     output cb_t         dispatch_c
 );
 
-  // Cycles after a start before the next request, so that the epoch manager
-  // has seen job_started and updated the open epoch
+  // Cycles after a start or a blocked answer before the next request, so
+  // that the epoch manager has seen job_started or start_blocked and updated
+  // the open epoch
   localparam int START_GAP = 2;
   localparam int GAP_W = $clog2(START_GAP + 1);
 
@@ -50,6 +52,7 @@ module sx_front_dispatch
   logic                 can_request;
   logic                 accepted;
   logic                 started;
+  logic                 refused;
   logic     [GAP_W-1:0] gap;
 
   // Jobs that complete without decoding never touch the context table
@@ -66,6 +69,7 @@ module sx_front_dispatch
                      && (gap == '0);
   assign accepted = ctx_valid && ctx_ready;
   assign started = accepted && !ctx_blocked && !ctx_mismatch;
+  assign refused = accepted && ctx_blocked;
   assign head_ready = (head_valid && bypass && !ctx_valid && enable) || (accepted && !ctx_blocked);
 
   // Start request, held until the context table takes it
@@ -94,7 +98,7 @@ module sx_front_dispatch
   // Spacing between starts
   always_ff @(posedge clk) begin
     if (!rst_n) gap <= '0;
-    else if (started) gap <= GAP_W'(START_GAP);
+    else if (started || refused) gap <= GAP_W'(START_GAP);
     else if (gap != '0) gap <= gap - 1'b1;
   end
 
@@ -103,9 +107,11 @@ module sx_front_dispatch
     if (!rst_n) begin
       dispatch_valid <= 1'b0;
       job_started    <= 1'b0;
+      start_blocked  <= 1'b0;
     end else begin
       dispatch_valid <= head_ready;
       job_started    <= started;
+      start_blocked  <= refused;
     end
   end
 

@@ -24,6 +24,7 @@ module sx_front_dispatch_chk
     input logic        ctx_mismatch,
     input logic        ctx_blocked,
     input logic        job_started,
+    input logic        start_blocked,
     input logic        dispatch_valid,
     input outcome_e    dispatch_kind,
     input reject_e     dispatch_reject
@@ -70,6 +71,12 @@ module sx_front_dispatch_chk
   a_leave_enabled :
   assert property (@(posedge clk) disable iff (!rst_n)
       head_ready && !(ctx_valid && ctx_ready) |-> enable);
+
+  // A blocked answer is reported to the epoch manager, and no request
+  // follows until it has closed the open epoch
+  a_blocked_reported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctx_valid && ctx_ready && ctx_blocked |=> start_blocked && !ctx_valid ##1 !ctx_valid);
 
   // A blocked answer leaves the head in place
   a_blocked_stays :

@@ -263,6 +263,7 @@ module sx_job_front
       .mode           (epoch.mode),
       .job_started    (job_started),
       .job_epoch      (job_epoch),
+      .start_blocked  (epoch.start_blocked),
       .ctx_valid      (ctx.valid),
       .ctx_ready      (ctx.ready),
       .ctx_handle     (ctx.handle),

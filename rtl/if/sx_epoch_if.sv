@@ -5,8 +5,11 @@ interface sx_epoch_if
 ();
   // Front end to epoch manager. A start is pending from the cycle its
   // request reaches the context table until the table answers it.
+  // start_blocked pulses a cycle after the table refuses the head's start
+  // because its slot is pending in an older epoch.
   logic        start_pending;
   logic        job_started;
+  logic        start_blocked;
   logic        queue_empty;
   logic        close_request;
   logic        abort_ack;
@@ -23,6 +26,7 @@ interface sx_epoch_if
   modport front(
       output start_pending,
       output job_started,
+      output start_blocked,
       output queue_empty,
       output close_request,
       output abort_ack,
@@ -38,6 +42,7 @@ interface sx_epoch_if
   modport manager(
       input start_pending,
       input job_started,
+      input start_blocked,
       input queue_empty,
       input close_request,
       input abort_ack,

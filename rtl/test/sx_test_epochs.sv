@@ -77,6 +77,8 @@ module sx_test_epochs
   logic                         open_now;
   logic                         close_now;
   count_t                       open_jobs_next;
+  logic                         over_jobs;
+  logic                         at_epoch_limit;
 
   // Commit and abort sequence
   seq_e                         seq;
@@ -133,9 +135,22 @@ module sx_test_epochs
   // Open and close epochs
   assign open_now = epoch.job_started && !open;
   assign open_jobs_next = open ? started[open_slot] + 1'b1 : count_t'(1);
+
+  // The open epoch can hold a count at or above EPOCH_JOBS after the
+  // register is lowered. It then closes once no start is under way, and
+  // starts are held until it has.
+  assign over_jobs = open && (started[open_slot] >= count_t'(jobs_limit));
+
+  // A start that opens the last epoch allowed leaves no job able to join it
+  assign at_epoch_limit = !open && (uncommitted == AGE_W'(EPOCHS_OPEN_MAX - 1));
+
+  // Close at a start that fills the epoch, or once no queued job could join
+  // it: the queue is empty, or the head waits for an older epoch
   assign close_now = (open || epoch.job_started) && (seq == SEQ_IDLE || seq == SEQ_COMMIT) &&
-      ((epoch.job_started && (open_jobs_next == count_t'(jobs_limit) || close_pending)) ||
-       (!epoch.job_started && !epoch.start_pending && (epoch.queue_empty || (close_pending && quiet))));
+      ((epoch.job_started &&
+        (open_jobs_next >= count_t'(jobs_limit) || at_epoch_limit || close_pending)) ||
+       (!epoch.job_started && !epoch.start_pending &&
+        (epoch.queue_empty || epoch.start_blocked || ((close_pending || over_jobs) && quiet))));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -362,7 +377,7 @@ module sx_test_epochs
       abort_valid_q   <= 1'b0;
       cancel_active_q <= 1'b0;
     end else begin
-      start_allowed_q <= (seq == SEQ_IDLE || seq == SEQ_COMMIT) && !close_pending &&
+      start_allowed_q <= (seq == SEQ_IDLE || seq == SEQ_COMMIT) && !close_pending && !over_jobs &&
           (mode != MODE_FAILED) && (uncommitted < AGE_W'(EPOCHS_OPEN_MAX)) &&
           !(open_now && uncommitted == AGE_W'(EPOCHS_OPEN_MAX - 1));
       // Mark the jobs committed with the context flip, so that the status

@@ -20,6 +20,10 @@ module sx_test_epochs_chk
     input logic         start_pending,
     input epoch_t       epoch_number,
     input logic         job_started,
+    input logic         start_blocked,
+    input logic         open,
+    input logic         over_jobs,
+    input logic         no_abort,
     input logic         combined_valid,
     input epoch_t       combined_epoch,
     input logic         sweep_start,
@@ -73,6 +77,19 @@ module sx_test_epochs_chk
   a_limit_stops_starts :
   assert property (@(posedge clk) disable iff (!rst_n)
       uncommitted == 3'(EPOCHS_OPEN_MAX) |=> !start_allowed);
+
+  // At the limit no epoch stays open, since no job could join it
+  a_limit_closed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      uncommitted == 3'(EPOCHS_OPEN_MAX) && no_abort |-> !open);
+
+  // A head that waits for an older epoch closes the open one
+  a_blocked_closes :
+  assert property (@(posedge clk) disable iff (!rst_n) start_blocked && open && no_abort |=> !open);
+
+  // No start is allowed into an epoch at or over EPOCH_JOBS
+  a_over_jobs_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) over_jobs |=> !start_allowed);
 
   a_pulses_apart :
   assert property (@(posedge clk) disable iff (!rst_n) !(commit_valid && abort_valid));
@@ -164,6 +181,10 @@ bind sx_test_epochs sx_test_epochs_chk u_epochs_chk (
     .start_pending (epoch.start_pending),
     .epoch_number  (epoch_number),
     .job_started   (epoch.job_started),
+    .start_blocked (epoch.start_blocked),
+    .open          (open),
+    .over_jobs     (over_jobs),
+    .no_abort      (seq == SEQ_IDLE || seq == SEQ_COMMIT),
     .combined_valid(drain_combiner.valid),
     .combined_epoch(drain_combiner.epoch),
     .sweep_start   (sweep_start),

@@ -8,6 +8,7 @@ module sx_test_epochs_formal
 
     input logic              start_pending,
     input logic              job_started,
+    input logic              start_blocked,
     input logic              queue_empty,
     input logic              close_request,
     input logic              abort_ack,
@@ -50,6 +51,7 @@ module sx_test_epochs_formal
 
   assign epoch.start_pending = start_pending;
   assign epoch.job_started = job_started;
+  assign epoch.start_blocked = start_blocked;
   assign epoch.queue_empty = queue_empty;
   assign epoch.close_request = close_request;
   assign epoch.abort_ack = abort_ack;
@@ -181,6 +183,7 @@ module sx_test_epochs_formal
     if (rst_n) begin
       assume (!new_request || start_allowed);
       assume (!job_started || start_pending);
+      assume (!start_blocked || (start_pending_q && !start_pending && !job_started));
       assume (!combined_valid || (slot_used[combined_slot] &&
           (slot_epoch[combined_slot] == combined_epoch) &&
           (slot_writes[combined_slot] != slot_jobs[combined_slot])));

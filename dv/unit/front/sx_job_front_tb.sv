@@ -171,6 +171,7 @@ module sx_job_front_tb;
   // Epoch manager and statistics sources
 
   int     started_count;
+  int     blocked_pulses;
   longint started_cycle   [$];
   epoch_t started_epoch   [$];
   int     close_count;
@@ -191,6 +192,7 @@ module sx_job_front_tb;
         started_count++;
         started_cycle.push_back(cycle);
       end
+      if (ep.start_blocked) blocked_pulses++;
       if (ep.close_request) close_count++;
       if (ep.abort_ack) ack_count++;
       if (cfg.sweep_now) sweep_now_count++;
@@ -522,6 +524,7 @@ module sx_job_front_tb;
     u_combiner.ready_percent = 100;
     u_output.ready_percent = 100;
     started_count = 0;
+    blocked_pulses = 0;
     started_cycle.delete();
     front_opens.delete();
     front_kind_errors = 0;
@@ -964,6 +967,7 @@ module sx_job_front_tb;
       end
     end
     expect_equal("blocked answers", blocked, 5);
+    expect_equal("start_blocked pulses", blocked_pulses, 5);
     expect_equal("accepted starts", accepted, 3);
     expect_equal("jobs started", started_count, 3);
     for (int i = 0; i < 3; i++) begin

@@ -68,6 +68,8 @@ module sx_online_tb;
   int resubmit;  // host resubmits aborted and cancelled jobs
   int start_slow;  // context table answers late
   int start_busy;  // context table holds every other start for thousands of cycles
+  int block_job;  // job whose slot is pending in the epoch of block_on_job
+  int block_on_job;
 
   // Jobs
   int job_epoch[JOBS_MAX];
@@ -141,6 +143,8 @@ module sx_online_tb;
   int   req_delay;
   int   gap;
   logic started_r;
+  logic blocked_r;
+  int   blocked_count;
   int   started_job;
   logic queue_empty_r;
   logic close_r;
@@ -149,12 +153,23 @@ module sx_online_tb;
 
   assign epoch_bus.start_pending = req_pending;
   assign epoch_bus.job_started = started_r;
+  assign epoch_bus.start_blocked = blocked_r;
   assign epoch_bus.queue_empty = queue_empty_r;
   assign epoch_bus.close_request = close_r;
   assign epoch_bus.abort_ack = ack_r;
 
+  // Refuse the start of the head while its slot is pending in an older,
+  // uncommitted epoch
+  function automatic bit head_refused();
+    int e;
+    if (waiting.size() == 0 || waiting[0] != block_job) return 0;
+    e = job_epoch[block_on_job];
+    return e >= 0 && epoch_state[e] == 1 && e != abs_epoch(req_epoch);
+  endfunction
+
   always @(posedge clk) begin
     started_r <= 1'b0;
+    blocked_r <= 1'b0;
     ack_r     <= 1'b0;
     if (!rst_n) begin
       req_pending   <= 1'b0;
@@ -168,7 +183,12 @@ module sx_online_tb;
       // Start at the head of the queue
       if (gap > 0) gap <= gap - 1;
       if (req_pending) begin
-        if (req_delay == 0) begin
+        if (req_delay == 0 && head_refused()) begin
+          blocked_r <= 1'b1;
+          blocked_count++;
+          req_pending <= 1'b0;
+          gap <= 2;
+        end else if (req_delay == 0) begin
           int j;
           int e;
           j = waiting.pop_front();
@@ -856,6 +876,9 @@ module sx_online_tb;
     resubmit = 1;
     start_slow = 0;
     start_busy = 0;
+    block_job = -1;
+    block_on_job = -1;
+    blocked_count = 0;
     cfg_bus.epoch_jobs = 6'd4;
     cfg_bus.sweep_force = 24'h1000;
     cfg_bus.sweep_now = 1'b0;
@@ -1088,6 +1111,79 @@ module sx_online_tb;
     finish_case();
   endtask
 
+  // Start one job into an empty queue and wait for its epoch to close
+  task automatic start_alone(int epochs_before);
+    push_jobs(1);
+    for (int i = 0; i < 2000 && int'(epoch_bus.epoch) != epochs_before + 1; i++) @(posedge clk);
+    if (int'(epoch_bus.epoch) != epochs_before + 1) fail("epoch did not close on an empty queue");
+  endtask
+
+  // The start that opens the fourth uncommitted epoch closes it, and the
+  // next job waits for a commit and runs in the epoch after it
+  task automatic case_close_at_limit();
+    reset_case("epoch_close_at_limit");
+    cfg_bus.epoch_jobs = 6'd8;
+    cbs_max = 1;
+    cb_min = 6000;
+    cb_max = 6000;
+    for (int e = 0; e < 3; e++) start_alone(e);
+    if (uncommitted_count() != 3) fail("three one-job epochs not uncommitted");
+    front_hold = 1;
+    push_jobs(2);
+    front_hold = 0;
+    wait (jobs_started == 5);
+    if (job_epoch[3] != 3) fail($sformatf("job 3 in epoch %0d, expected 3", job_epoch[3]));
+    if (job_epoch[4] != 4) fail($sformatf("job 4 in epoch %0d, expected 4", job_epoch[4]));
+    settle(400000);
+    finish_case();
+  endtask
+
+  // A head job refused for an older epoch closes the open epoch, so it runs
+  // in the next one once the older epoch commits
+  task automatic case_close_head_blocked();
+    reset_case("epoch_close_head_blocked");
+    cfg_bus.epoch_jobs = 6'd8;
+    cbs_max = 1;
+    cb_min = 6000;
+    cb_max = 6000;
+    start_alone(0);
+    block_job = 2;
+    block_on_job = 0;
+    front_hold = 1;
+    push_jobs(2);
+    front_hold = 0;
+    wait (jobs_started == 3);
+    if (blocked_count == 0) fail("the retransmission was never refused");
+    if (job_epoch[1] != 1) fail($sformatf("job 1 in epoch %0d, expected 1", job_epoch[1]));
+    if (job_epoch[2] != 2) fail($sformatf("job 2 in epoch %0d, expected 2", job_epoch[2]));
+    settle(400000);
+    finish_case();
+  endtask
+
+  // EPOCH_JOBS lowered below the open epoch's count closes it with the jobs
+  // already started, before the next start
+  task automatic case_epoch_jobs_lowered();
+    reset_case("epoch_jobs_lowered");
+    cfg_bus.epoch_jobs = 6'd8;
+    cbs_max = 1;
+    cb_min = 300;
+    cb_max = 600;
+    front_hold = 1;
+    push_jobs(12);
+    front_hold = 0;
+    wait (jobs_started == 4);
+    @(posedge clk);
+    cfg_bus.epoch_jobs = 6'd2;
+    settle(400000);
+    if (epoch_jobs_seen[0] != 4)
+      fail($sformatf("epoch 0 took %0d jobs, expected 4", epoch_jobs_seen[0]));
+    for (int e = 1; e < epochs_opened; e++) begin
+      if (epoch_jobs_seen[e] < 1 || epoch_jobs_seen[e] > 2)
+        fail($sformatf("epoch %0d took %0d jobs", e, epoch_jobs_seen[e]));
+    end
+    finish_case();
+  endtask
+
   // Every other start waits thousands of cycles at the context table, while
   // EPOCH_CLOSE arrives and while a failing sweep aborts
   task automatic case_start_busy();
@@ -1259,6 +1355,9 @@ module sx_online_tb;
     case_legs();
     case_sweep_time();
     case_start_busy();
+    case_close_at_limit();
+    case_close_head_blocked();
+    case_epoch_jobs_lowered();
     $display("online: %0d passed, %0d failed", passed_cases, failed_cases);
     $finish;
   end
