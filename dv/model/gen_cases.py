@@ -893,6 +893,180 @@ def suite_abort_twice():
     return [case]
 
 
+def enable_hold_case(name, seed, rejected, note):
+    """A rejected job and a valid job pushed while CTRL.ENABLE is clear."""
+    case = Case(name, seed)
+    codes = {text: code for code, text in REJECT_NAMES.items()}
+    index = case.add_raw(rejected, note)
+    case.expect(index, f"reject with {note}", lambda r, code=codes[note]: r.reject == code)
+    case.add("v", 300, bg=2, g=1200, qm=2, nl=1, slot=3, channel="mild", max_iter=4,
+             note="valid, queued behind the rejected job")
+    return case
+
+
+def suite_enable_hold():
+    """Jobs that would complete without decoding, held while CTRL.ENABLE is clear.
+
+    Each case pushes a job rejected from its descriptor and a valid job with
+    the block disabled, and the run keeps CTRL.ENABLE clear for a while after
+    both packets are offered. Neither job may leave the queue before ENABLE is
+    set.
+    """
+    rejected = [
+        ("reject_qm", Job(tbs=300, bg=2, g=1200, qm=3, nl=1, slot=2), "QM"),
+        ("reject_nl", Job(tbs=300, bg=2, g=1200, qm=2, nl=0, slot=2), "NL"),
+        ("reject_tbs", Job(tbs=0, bg=2, g=1200, qm=2, nl=1, slot=2), "TBS_RANGE"),
+        ("reject_g_short", Job(tbs=300, bg=2, g=0, qm=2, nl=1, slot=2), "G_SHORT"),
+    ]
+    return [enable_hold_case(name, SEED + 1000 + number, job, note)
+            for number, (name, job, note) in enumerate(rejected)]
+
+
+def suite_enable_hold_abort():
+    """Jobs cancelled by an abort while CTRL.ENABLE is clear.
+
+    Job 0 decodes in epoch 0 and job 1, its retransmission, waits at the head
+    of the queue for that epoch. The run clears ENABLE once job 0 has
+    started, before the push of job 1, and a lane fault forced at job 0's
+    first LLR beat aborts epoch 0, so jobs 1 and 2 are cancelled while the
+    block is disabled. They may leave the queue only once ENABLE is set again.
+    """
+    case, a = held_abort_case("cancel", SEED + 1010, "x", "decoded in epoch 0, aborted")
+    case.add("y", a, rate=0.5, qm=2, slot=2, channel="mild", max_iter=4,
+             note="queued behind job 1, cancelled")
+    return [case]
+
+
+def suite_late_errors():
+    """Length errors of rejected packets taken long before their results leave.
+
+    Job 0 has random LLRs and 12 iterations on a BG1 code block of Zc 384, so
+    its result leaves late. Jobs 1 and 2 are rejected for QM with G 800 (13
+    beats), and their packets have 16 and 9 beats, so the trailers must carry
+    the long-packet and the short-packet flag.
+    """
+    case = Case("rejected", SEED + 1020)
+    case.add("slow", 8000, bg=1, g=30000, qm=2, nl=1, slot=0, max_iter=12, channel="random",
+             note="never decodes, result late")
+    case.expect(0, "fail after 12 iterations", lambda r: r.iterations == [12] and not r.tb_ok)
+    long_job = case.add_raw(Job(tbs=300, bg=2, g=800, qm=3, nl=1, slot=1, max_iter=4),
+                            "QM, a packet of 16 beats", beats=3)
+    case.expect(long_job, "reject with QM and the long-packet flag",
+                lambda r: r.reject == 1 and r.errors == 0x2)
+    short_job = case.add_raw(Job(tbs=300, bg=2, g=800, qm=3, nl=1, slot=2, max_iter=4),
+                             "QM, a packet of 9 beats", beats=-4)
+    case.expect(short_job, "reject with QM and the short-packet flag",
+                lambda r: r.reject == 1 and r.errors == 0x1)
+    return [case]
+
+
+def suite_late_errors_cancel():
+    """Length errors of cancelled packets taken before their results leave.
+
+    Job 0 decodes in epoch 0 and job 1, its retransmission, waits at the head
+    of the queue for that epoch, so a lane fault aborts epoch 0 and cancels
+    jobs 1 to 3. Job 2's packet is three beats long and job 3's four beats
+    short. The run holds the result side from the first push until job 3's
+    packet has been taken, so both cancelled trailers must carry the flags.
+    """
+    case, a = held_abort_case("cancelled", SEED + 1025, "x", "decoded in epoch 0, aborted")
+    case.add("l", a, rate=0.5, qm=2, slot=2, channel="mild", max_iter=4, beats=3,
+             note="packet three beats long")
+    case.expect(2, "carry the long-packet flag", lambda r: r.errors == 0x2)
+    case.add("s", a, rate=0.5, qm=2, slot=3, channel="mild", max_iter=4, beats=-4,
+             note="packet four beats short")
+    case.expect(3, "carry the short-packet flag", lambda r: r.errors == 0x1)
+    return [case]
+
+
+def epoch_case(name, seed, slots):
+    """Small BG2 jobs of one code block, one per entry of slots (slot, rv)."""
+    case = Case(name, seed)
+    case.config = Config(epoch_jobs=8)
+    a = tbs_for(2, 36, 1, "many")
+    for number, (slot, rv) in enumerate(slots):
+        case.add(("s", slot), a, rv=rv, new_data=rv == 0, rate=0.5, qm=2, slot=slot,
+                 channel=["clean", "mild"][number % 2], max_iter=4)
+    return case
+
+
+def suite_epoch_limit():
+    """Jobs on slots 0 to 4. The first three each start alone, so three one-job
+    epochs are uncommitted, and the last two are pushed with ENABLE clear. The
+    slot 3 job reaches the limit of four uncommitted epochs, so its epoch
+    closes at its start and the slot 4 job runs in the next epoch."""
+    return [epoch_case("limit", SEED + 1030, [(slot, 0) for slot in range(5)])]
+
+
+def suite_epoch_wait():
+    """New data A on slot 1 starts alone in epoch 0. Job C on slot 2 and B, an
+    rv 2 retransmission on slot 1, are pushed with ENABLE clear. After C
+    starts, the head job B waits for epoch 0, so C's epoch closes at its start
+    and B runs in the next epoch."""
+    return [epoch_case("head_waits", SEED + 1040, [(1, 0), (2, 0), (1, 2)])]
+
+
+def suite_epoch_lowered():
+    """Twelve jobs on slots 0 to 11 queued with ENABLE clear. The run lowers
+    EPOCH_JOBS from 8 to 2 once job 3 has started."""
+    return [epoch_case("lowered", SEED + 1050, [(slot, 0) for slot in range(12)])]
+
+
+class PairCase(Case):
+    """A case whose meta file also names pairs of jobs for a timed difference."""
+
+    def __init__(self, name, seed):
+        super().__init__(name, seed)
+        self.pairs = {}
+
+    def pair(self, index, name):
+        self.pairs[index] = name
+
+    def write(self, directory, quiet=False):
+        results = super().write(directory, quiet)
+        lines = [f"job {index} pair {name}" for index, name in sorted(self.pairs.items())]
+        with open(directory / "meta.txt", "a") as meta:
+            meta.write("\n".join(lines) + "\n")
+        return results
+
+
+# Iteration-time rows on active-row sets of three runs: base graph, A and the
+# G of rv 0, rv 2 and rv 3, all at Qm 2, Nl 1 and Zc 36
+RUN_SETS = [
+    (1, 776, (930, 134, 132)),
+    (1, 776, (840, 190, 106)),
+    (2, 272, (386, 124, 172)),
+    (2, 272, (392, 136, 84)),
+]
+
+
+def suite_iteration_runs():
+    """Iteration time where the usual rv order leaves three runs of active rows.
+
+    Each case is rv 0 new data, then rv 2 and rv 3 retransmissions of one
+    code block on one slot, and a second rv 3 job that differs from the first
+    only in MAX_ITER (1 and 4). The LLRs are random, so no job decodes and
+    both rv 3 jobs run to their limits. The testbench runs the jobs one at a
+    time and takes the iteration time as the difference of the two rv 3 jobs'
+    DECODE_CYCLES divided by three.
+    """
+    cases = []
+    for number, (bg, a, gs) in enumerate(RUN_SETS):
+        name = f"bg{bg}_a{a}_g{gs[0]}_{gs[1]}_{gs[2]}"
+        case = PairCase(name, SEED + 1060 + number)
+        case.add("runs", a, bg=bg, rv=0, g=gs[0], qm=2, slot=0, max_iter=4, channel="random",
+                 note="rv 0")
+        case.add("runs", a, bg=bg, rv=2, new_data=False, g=gs[1], qm=2, slot=0, max_iter=4,
+                 channel="random", note="rv 2")
+        for limit in (1, 4):
+            index = case.add("runs", a, bg=bg, rv=3, new_data=False, g=gs[2], qm=2, slot=0,
+                             max_iter=limit, channel="random", note=f"rv 3, MAX_ITER {limit}")
+            case.pair(index, name)
+            case.expect(index, f"run {limit} iterations on Zc 36",
+                        lambda r, limit=limit: r.iterations == [limit] and r.params.zc == 36)
+        cases.append(case)
+    return cases
+
 SUITES = {
     "smoke": suite_smoke,
     "bg2": suite_bg2,
@@ -909,6 +1083,14 @@ SUITES = {
     "reject_held": suite_reject_held,
     "abort_held": suite_abort_held,
     "abort_twice": suite_abort_twice,
+    "enable_hold": suite_enable_hold,
+    "enable_hold_abort": suite_enable_hold_abort,
+    "late_errors": suite_late_errors,
+    "late_errors_cancel": suite_late_errors_cancel,
+    "epoch_limit": suite_epoch_limit,
+    "epoch_wait": suite_epoch_wait,
+    "epoch_lowered": suite_epoch_lowered,
+    "iteration_runs": suite_iteration_runs,
 }
 
 

@@ -14,6 +14,8 @@ module sx_mac_model #(
   import sx_tb_case_pkg::*;
 
   localparam int STATE_QUEUED = 1;
+  localparam int ENABLE_POLL = 128;
+  localparam int START_POLLS = 4000;
   localparam int STATUS_POLLS = 64;
   localparam int HOLD_POLL = 32;
 
@@ -76,6 +78,7 @@ module sx_mac_model #(
   int cb_circulants[longint];
   string points[int];
   bit intake_jobs[int];
+  string pairs[int];
 
   // Job instances, one per push
   int inst_job[$];
@@ -181,6 +184,27 @@ module sx_mac_model #(
   logic [31:0] repair_groups;
   logic [31:0] repair_status;
 
+  // CTRL.ENABLE cleared before push enable_clear_at and set again
+  // enable_hold cycles after push enable_set_at, with the jobs pushed in
+  // between checked as queued; epochs expected per push, and EPOCH_JOBS
+  // lowered once push lower_push has started
+  int enable_clear_at;
+  int enable_set_at;
+  int enable_hold;
+  int expect_uncommitted;
+  bit expect_hold_abort;
+  bit held_handle[JOBS];
+  bit wait_running[int];
+  int expect_epoch[$];
+  int lower_push;
+  int lower_value;
+  int lower_queued;
+  bit lower_done;
+  int lower_first_epoch;
+  int lower_counts[int];
+  bit cancel_errors;
+  bit res_in_packet;
+
   // Host faults for the negative runs: a wrong tag or inverted LLRs on job 0
   string break_name;
 
@@ -208,6 +232,7 @@ module sx_mac_model #(
     expect_held_window = plusarg_int("expect_held_window", 0) != 0;
     read_llr_pause();
     read_sink_hold();
+    read_enable_script();
     if ($value$plusargs("close_after=%s", close_text)) begin
       string fields[$];
       split_commas(close_text, fields);
@@ -286,6 +311,12 @@ module sx_mac_model #(
     acks = 0;
     ack_push = -1;
     abort_newest = -1;
+    foreach (held_handle[h]) held_handle[h] = 0;
+    lower_queued = -1;
+    lower_done = 0;
+    lower_first_epoch = -1;
+    lower_counts.delete();
+    res_in_packet = 0;
     u_llr.flush();
     u_res.flush();
   endfunction
@@ -308,6 +339,7 @@ module sx_mac_model #(
                  "expected.hex holds %0d packets for %0d jobs", exp_first.size(), desc0.size()));
     read_faults(dir, fault_kind, fault_addr);
     read_meta(dir, points, intake_jobs, circulants, iterations, cb_circulants);
+    read_meta_pairs(dir, pairs);
     $display("case %s: %0d jobs, %0d LLR beats, %0d result beats, %0d faults, %0d config writes",
              dir, desc0.size(), llr_data.size(), exp_data.size(), fault_kind.size(),
              config_addr.size());
@@ -327,17 +359,21 @@ module sx_mac_model #(
     bit ctrl_written;
     ctrl_written = 0;
     foreach (config_addr[i]) begin
-      u_apb.write_expect(config_addr[i], config_data[i], 0);
+      logic [31:0] data;
+      data = config_data[i];
+      if (config_addr[i] == REG_CTRL && enable_clear_at == 0) data[CTRL_ENABLE] = 0;
+      u_apb.write_expect(config_addr[i], data, 0);
       if (config_addr[i] == REG_CTRL) begin
         ctrl_written = 1;
-        ctrl_enable  = config_data[i][CTRL_ENABLE];
+        ctrl_enable  = data[CTRL_ENABLE];
       end
       if (config_addr[i] == REG_IRQ_ENABLE) irq_enable = config_data[i];
     end
     if (!ctrl_written) begin
-      u_apb.write_expect(REG_CTRL, 32'h1 << CTRL_ENABLE, 0);
-      ctrl_enable = 1;
+      ctrl_enable = enable_clear_at != 0;
+      u_apb.write_expect(REG_CTRL, 32'(ctrl_enable) << CTRL_ENABLE, 0);
     end
+    if (!ctrl_enable) $display("[%0d] CTRL.ENABLE left clear", now);
   endtask
 
   // Queue a job's packet on the LLR stream
@@ -375,6 +411,11 @@ module sx_mac_model #(
       if (submit.size() == 0 || hold || live >= JOBS) begin
         push_lock = 0;
         continue;
+      end
+      if (inst_job.size() == enable_clear_at && ctrl_enable) begin
+        u_apb.write_expect(REG_CTRL, 32'h0, 0);
+        ctrl_enable = 0;
+        $display("[%0d] CTRL.ENABLE cleared before push %0d", now, enable_clear_at);
       end
       push_one(0);
       push_lock = 0;
@@ -429,6 +470,8 @@ module sx_mac_model #(
                  ));
     $display("[%0d] push job %0d as handle %0d%0s", now, job, inst_handle[inst],
              cancel ? " before ABORT_ACK" : "");
+    if (!ctrl_enable && enable_set_at >= 0) held_handle[inst_handle[inst]] = 1;
+    if (wait_running.exists(inst)) wait_started(inst);
 
     // Close the epoch or request a sweep after chosen pushes. The close
     // waits for the job to start, because EPOCH_CLOSE closes the open epoch
@@ -500,6 +543,249 @@ module sx_mac_model #(
     u_llr.set_gap(gap);
     $display("[%0d] LLR stream resumed", now);
   endtask
+
+  // Read the ENABLE script and the epoch expectations
+  function automatic void read_enable_script();
+    string text;
+    string fields[$];
+    enable_clear_at = plusarg_int("enable_clear_at", -1);
+    enable_set_at = -1;
+    enable_hold = 0;
+    if ($value$plusargs("enable_set_at=%s", text)) begin
+      split_commas(text, fields);
+      if (fields.size() != 2)
+        note_error($sformatf("enable_set_at=%s: expected a push and a length", text));
+      else begin
+        enable_set_at = fields[0].atoi();
+        enable_hold   = fields[1].atoi();
+      end
+    end
+    if (enable_clear_at >= 0 && enable_set_at < 0)
+      note_error("enable_clear_at given without enable_set_at");
+    expect_uncommitted = plusarg_int("expect_uncommitted", -1);
+    expect_hold_abort = plusarg_int("expect_hold_abort", 0) != 0;
+    cancel_errors = plusarg_int("cancel_errors", 0) != 0;
+    wait_running.delete();
+    if ($value$plusargs("wait_running=%s", text)) begin
+      split_commas(text, fields);
+      foreach (fields[i]) wait_running[fields[i].atoi()] = 1;
+    end
+    expect_epoch.delete();
+    if ($value$plusargs("expect_epochs=%s", text)) begin
+      split_commas(text, fields);
+      foreach (fields[i]) expect_epoch.push_back(fields[i].atoi());
+    end
+    lower_push = -1;
+    if ($value$plusargs("epoch_jobs_at=%s", text)) begin
+      split_commas(text, fields);
+      if (fields.size() != 2)
+        note_error($sformatf("epoch_jobs_at=%s: expected a push and a value", text));
+      else begin
+        lower_push  = fields[0].atoi();
+        lower_value = fields[1].atoi();
+      end
+    end
+  endfunction
+
+  // Poll the status entry of push INST until it leaves QUEUED
+  task automatic wait_started(int inst);
+    logic [31:0] word;
+    int polls;
+    polls = 0;
+    do begin
+      u_apb.read_ok(REG_JOB_STATUS + 12'(32 * inst_handle[inst]), word);
+      polls++;
+    end while (word[2:0] == 3'(STATE_QUEUED) && polls < START_POLLS);
+    if (word[2:0] == 3'(STATE_QUEUED))
+      note_error($sformatf("push %0d (job %0d) never left the queue", inst, inst_job[inst]));
+    else
+      $display(
+          "[%0d] push %0d (job %0d) reads state %0d, epoch %0d",
+          now,
+          inst,
+          inst_job[inst],
+          word[2:0],
+          word[15:8]
+      );
+  endtask
+
+  // The latest push that took HANDLE
+  function automatic int inst_of_handle(int handle);
+    for (int i = inst_handle.size() - 1; i >= 0; i--) if (inst_handle[i] == handle) return i;
+    return -1;
+  endfunction
+
+  // Jobs pushed while ENABLE is clear read QUEUED and count as outstanding,
+  // and no rejected result has raised IRQ_STATUS.REJECT
+  task automatic check_held();
+    logic [31:0] status;
+    logic [31:0] irq_status;
+    int held;
+    held = 0;
+    foreach (held_handle[handle]) begin
+      logic [31:0] word;
+      int inst;
+      if (!held_handle[handle]) continue;
+      held++;
+      inst = inst_of_handle(handle);
+      u_apb.read_ok(REG_JOB_STATUS + 12'(32 * handle), word);
+      if (word[2:0] != 3'(STATE_QUEUED))
+        note_error($sformatf(
+                   "status of handle %0d (job %0d) is state %0d with errors 0x%h while CTRL.ENABLE is clear, expected queued",
+                   handle,
+                   inst_job[inst],
+                   word[2:0],
+                   word[21:16]
+                   ));
+    end
+    u_apb.read_ok(REG_STATUS, status);
+    if (int'(status[5:0]) < held)
+      note_error($sformatf(
+                 "STATUS.OUTSTANDING %0d with %0d jobs pushed while CTRL.ENABLE is clear",
+                 status[5:0],
+                 held
+                 ));
+    u_apb.read_ok(REG_IRQ_STATUS, irq_status);
+    if (irq_status[IRQ_REJECT] && !saw_reject)
+      note_error($sformatf(
+                 "IRQ_STATUS 0x%h has REJECT set while CTRL.ENABLE is clear and no rejected result was received",
+                 irq_status
+                 ));
+  endtask
+
+  // Keep CTRL.ENABLE clear for enable_hold cycles once enable_set_at jobs are
+  // pushed, checking the held jobs as it goes, then set it
+  task automatic enable_loop();
+    logic [31:0] status;
+    int waited;
+    if (enable_set_at < 0) return;
+    while (pushes < enable_set_at) @(posedge clk);
+    waited = 0;
+    forever begin
+      take_lock();
+      if (waited == 0)
+        $display(
+            "[%0d] CTRL.ENABLE kept clear for %0d cycles after push %0d",
+            now,
+            enable_hold,
+            enable_set_at - 1
+        );
+      check_held();
+      push_lock = 0;
+      if (waited >= enable_hold) break;
+      repeat (ENABLE_POLL) @(posedge clk);
+      waited += ENABLE_POLL;
+    end
+    take_lock();
+    u_apb.read_ok(REG_STATUS, status);
+    if (expect_uncommitted >= 0 && int'(status[14:12]) != expect_uncommitted)
+      note_error($sformatf(
+                 "setup not reached: STATUS.UNCOMMITTED %0d before CTRL.ENABLE is set, expected %0d",
+                 status[14:12],
+                 expect_uncommitted
+                 ));
+    if (expect_hold_abort && aborts == 0)
+      note_error("setup not reached: no abort message while CTRL.ENABLE was clear");
+    u_apb.write_expect(REG_CTRL, 32'h1 << CTRL_ENABLE, 0);
+    ctrl_enable = 1;
+    foreach (held_handle[handle]) held_handle[handle] = 0;
+    push_lock = 0;
+    $display("[%0d] CTRL.ENABLE set, STATUS 0x%h before it, %0d commits and %0d aborts so far",
+             now, status, commits, aborts);
+  endtask
+
+  // Lower EPOCH_JOBS once push lower_push has started, and find the first
+  // push that had not started when the write completed
+  task automatic lower_loop();
+    logic [31:0] word;
+    int polls;
+    if (lower_push < 0) return;
+    while (inst_job.size() <= lower_push || !ctrl_enable) @(posedge clk);
+    take_lock();
+    polls = 0;
+    do begin
+      u_apb.read_ok(REG_JOB_STATUS + 12'(32 * inst_handle[lower_push]), word);
+      polls++;
+    end while (word[2:0] == 3'(STATE_QUEUED) && polls < START_POLLS);
+    u_apb.write_expect(REG_EPOCH_JOBS, 32'(lower_value), 0);
+    lower_queued = inst_job.size();
+    for (int i = lower_push + 1; i < inst_job.size(); i++) begin
+      u_apb.read_ok(REG_JOB_STATUS + 12'(32 * inst_handle[i]), word);
+      if (word[2:0] == 3'(STATE_QUEUED)) begin
+        lower_queued = i;
+        break;
+      end
+    end
+    lower_done = 1;
+    push_lock  = 0;
+    $display(
+        "[%0d] EPOCH_JOBS written to %0d after push %0d started, push %0d still queued after it",
+        now, lower_value, lower_push, lower_queued);
+  endtask
+
+  // Epoch of a decoded result against the expectations
+  function automatic void check_epoch(int inst);
+    int epoch;
+    epoch = inst_epoch[inst];
+    if (inst < expect_epoch.size() && expect_epoch[inst] >= 0 && epoch != expect_epoch[inst])
+      note_error($sformatf(
+                 "push %0d (job %0d) ran in epoch %0d, expected epoch %0d",
+                 inst,
+                 inst_job[inst],
+                 epoch,
+                 expect_epoch[inst]
+                 ));
+    if (lower_push < 0) return;
+    if (inst == 0) lower_first_epoch = epoch;
+    if (!lower_done) begin
+      note_error($sformatf("push %0d finished before EPOCH_JOBS was lowered", inst));
+      return;
+    end
+    if (inst <= lower_push && epoch != lower_first_epoch)
+      note_error($sformatf(
+                 "push %0d (job %0d), started before EPOCH_JOBS was lowered, ran in epoch %0d, not in epoch %0d of push 0",
+                 inst,
+                 inst_job[inst],
+                 epoch,
+                 lower_first_epoch
+                 ));
+    if (inst >= lower_queued && epoch == lower_first_epoch)
+      note_error($sformatf(
+                 "push %0d (job %0d), still queued after EPOCH_JOBS was lowered to %0d, ran in epoch %0d of push 0",
+                 inst,
+                 inst_job[inst],
+                 lower_value,
+                 epoch
+                 ));
+    if (epoch == lower_first_epoch) return;
+    if (!lower_counts.exists(epoch)) lower_counts[epoch] = 0;
+    lower_counts[epoch]++;
+    if (lower_counts[epoch] > lower_value)
+      note_error($sformatf(
+                 "epoch %0d holds %0d jobs (push %0d the last) after EPOCH_JOBS was lowered to %0d",
+                 epoch,
+                 lower_counts[epoch],
+                 inst,
+                 lower_value
+                 ));
+  endfunction
+
+  // No result of a held job leaves while ENABLE is clear
+  always @(posedge clk) begin
+    if (!rst_n) res_in_packet <= 0;
+    else if (res.tvalid && res.tready) begin
+      if (!res_in_packet && res.tdata[3:0] == 4'(KIND_RESULT) && !ctrl_enable
+          && held_handle[res.tdata[12:8]])
+        note_error($sformatf(
+                   "result of handle %0d (job %0d) sent while CTRL.ENABLE is clear",
+                   res.tdata[12:8],
+                   inst_job[inst_of_handle(
+                       int'(res.tdata[12:8])
+                   )]
+                   ));
+      res_in_packet <= !res.tlast;
+    end
+  end
 
   // Packet of push INST fully taken on s_llr
   function automatic bit packet_taken(int inst);
@@ -847,6 +1133,17 @@ module sx_mac_model #(
       inst_decode_end[inst] = 64'(value);
     end
 
+    if (trailer[1:0] == 2'(OUTCOME_DECODED)) check_epoch(inst);
+    if (inst_cancel[inst] && cancel_errors
+        && trailer[9:8] != exp_data[exp_first[job]+exp_beats[job]-1][9:8])
+      note_error($sformatf(
+                 "cancelled job %0d (push %0d) trailer errors 0x%h, expected length flags 0x%h of its packet",
+                 job,
+                 inst,
+                 trailer[12:8],
+                 exp_data[exp_first[job]+exp_beats[job]-1][9:8]
+                 ));
+
     // Jobs pending when an abort arrived come back cancelled
     if (inst_cancel[inst]) begin
       if (trailer[1:0] != 2'(OUTCOME_CANCELLED))
@@ -1096,6 +1393,14 @@ module sx_mac_model #(
             llr_pause_loop();
             forever @(posedge clk);
           end
+          begin
+            enable_loop();
+            forever @(posedge clk);
+          end
+          begin
+            lower_loop();
+            forever @(posedge clk);
+          end
           while (!finished && !stop_request) @(posedge clk);
         join_any
         disable fork;
@@ -1141,6 +1446,15 @@ module sx_mac_model #(
                    ));
         continue;
       end
+      if (inst_state[inst] == CANCELLED && cancel_errors
+          && word[0][17:16] != exp_data[exp_first[job]+exp_beats[job]-1][9:8])
+        note_error($sformatf(
+                   "status of handle %0d (cancelled job %0d) has errors 0x%h, expected length flags 0x%h of its packet",
+                   inst_handle[inst],
+                   job,
+                   word[0][21:16],
+                   exp_data[exp_first[job]+exp_beats[job]-1][9:8]
+                   ));
       if (inst_state[inst] != RELEASED) continue;
       trailer  = rx_data[inst_rx_first[inst]+inst_rx_beats[inst]-1];
       mismatch = status_mismatch(word, trailer, inst_epoch[inst], desc3[job]);

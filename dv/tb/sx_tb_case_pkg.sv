@@ -186,6 +186,24 @@ package sx_tb_case_pkg;
     if (fd != 0) $fclose(fd);
   endfunction
 
+  // Pair lines of meta.txt: JOB pair NAME
+  function automatic void read_meta_pairs(string dir, ref string pairs[int]);
+    int fd;
+    string line;
+    pairs.delete();
+    fd = open_case_file(dir, "meta.txt", 0);
+    forever begin
+      string word;
+      string key;
+      string name;
+      int job;
+      if (fd == 0 || $fgets(line, fd) == 0) break;
+      if ($sscanf(line, "%s %d %s %s", word, job, key, name) != 4 || word != "job") continue;
+      if (key == "pair") pairs[job] = name;
+    end
+    if (fd != 0) $fclose(fd);
+  endfunction
+
   // Bits of result beat BEAT of BEATS that the model fixes. The header's
   // handle and epoch and the trailer's epoch come from the run.
   function automatic case_result_t result_mask(int beat, int beats);

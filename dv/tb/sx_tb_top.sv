@@ -379,7 +379,71 @@ module sx_tb_top;
     iter_flush = 0;
     report_intake();
     report_iterations();
+    report_pairs();
   endtask
+
+  // DECODE_CYCLES of a job run alone, or -1 when it was not timed
+  function automatic longint job_decode_cycles(int job);
+    for (int inst = u_mac.inst_job.size() - 1; inst >= 0; inst--) begin
+      if (u_mac.inst_job[inst] != job) continue;
+      if (u_mac.inst_decode_end[inst] == 0) return -1;
+      return longint'(32'(u_mac.inst_decode_end[inst] - u_mac.inst_decode_start[inst]));
+    end
+    return -1;
+  endfunction
+
+  // Iteration time from two jobs that differ only in their iteration limit:
+  // the difference of their DECODE_CYCLES over the difference of iterations
+  function automatic void report_pairs();
+    int first [string];
+    int second[string];
+    foreach (u_mac.pairs[job]) begin
+      if (!first.exists(u_mac.pairs[job])) first[u_mac.pairs[job]] = job;
+      else second[u_mac.pairs[job]] = job;
+    end
+    foreach (first[name]) begin
+      int low;
+      int high;
+      int steps;
+      longint cycles_low;
+      longint cycles_high;
+      real per_iteration;
+      real target;
+      low = first[name];
+      if (!second.exists(name)) begin
+        $display("TARGET iteration %s MISSED not measured: the case names one job of the pair",
+                 name);
+        continue;
+      end
+      high = second[name];
+      if (!measure) begin
+        $display("TARGET iteration %s MISSED not measured: the jobs did not run one at a time",
+                 name);
+        continue;
+      end
+      cycles_low = job_decode_cycles(low);
+      cycles_high = job_decode_cycles(high);
+      steps = u_mac.iterations.exists(high) && u_mac.iterations.exists(low) ?
+          u_mac.iterations[high] - u_mac.iterations[low] : 0;
+      if (cycles_low < 0 || cycles_high < 0 || steps <= 0 || !u_mac.circulants.exists(
+              high
+          ) || u_mac.circulants[high] != u_mac.circulants[low]) begin
+        $display(
+            "TARGET iteration %s MISSED not measured: jobs %0d and %0d give %0d and %0d cycles, %0d iterations apart, or differ in circulants",
+            name, low, high, cycles_low, cycles_high, steps);
+        continue;
+      end
+      per_iteration = real'(cycles_high - cycles_low) / real'(steps);
+      target = 1.1 * real'(u_mac.circulants[high]) + 16.0;
+      $display(
+          "MEASURE iteration pair %s: jobs %0d and %0d took %0d and %0d DECODE_CYCLES for %0d and %0d iterations",
+          name, low, high, cycles_low, cycles_high, u_mac.iterations[low], u_mac.iterations[high]);
+      $display(
+          "TARGET iteration %s %s %.1f cycles per iteration from DECODE_CYCLES, %0d circulants, target %.1f",
+          name, per_iteration <= target ? "MET" : "MISSED", per_iteration, u_mac.circulants[high],
+          target);
+    end
+  endfunction
 
   // Per-iteration figures of every code block the monitor closed
   function automatic void report_iterations();
