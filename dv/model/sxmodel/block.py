@@ -196,7 +196,9 @@ def _beat(words):
 def packet_llrs(packet, g):
     """The G LLRs a packet carries, and its length-error flags."""
     packet = np.asarray(packet, dtype=np.int64).reshape(-1, LLR_BEAT)
-    expected = -(-g // LLR_BEAT)
+
+    # A packet of G = 0 still holds one beat, which is its full length
+    expected = max(1, -(-g // LLR_BEAT))
     errors = 0
     if len(packet) < expected:
         errors |= ERR_SHORT
