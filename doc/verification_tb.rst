@@ -1178,6 +1178,49 @@ Because at most eight packets wait for their entries outside the core, a
 count of nine or more shows a cancelled result still in the core when the
 sweep failed, and ``expect_window 1`` fails the run with a smaller count.
 
+A case whose ``lookaside.txt`` holds ``step`` lines is scripted. The host then
+writes no descriptor and no CTRL.ENABLE on its own, and runs the steps in
+order while it takes completion entries as usual:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Action
+   * - ``push N``
+     - Write the next N descriptors and advance RING_HEAD over them.
+   * - ``queued``
+     - Wait until RING_TAIL reaches RING_HEAD.
+   * - ``state I S``
+     - Poll JOB_STATUS of ring entry I until its STATE reads S or more.
+   * - ``final I``
+     - Wait until the host has taken the entry that makes ring entry I final
+       (its commit for a decoded job).
+   * - ``enable V``
+     - Write CTRL.ENABLE = V. While it is clear, a result entry of a ring
+       entry written since it was cleared fails the run.
+   * - ``quiet N``
+     - Keep CTRL.ENABLE clear for N cycles. STATUS.OUTSTANDING must read
+       the number of ring entries written since it was cleared, polled every
+       32 cycles. At the end each of them must read QUEUED, CPL_HEAD must not
+       have moved, and IRQ_STATUS.REJECT must be clear.
+   * - ``epoch_jobs I N``
+     - Once ring entry I reads RUNNING, write EPOCH_JOBS = N. The jobs seen
+       started before the write and after it bound the jobs of the open
+       epoch. At the end that epoch must hold the first ring entries within
+       these bounds, and every later epoch, in ring order, at most N jobs.
+   * - ``limit I``
+     - Once ring entry I reads RUNNING, STATUS.UNCOMMITTED must read 4.
+   * - ``uncommitted I J``
+     - Once ring entry I reads RUNNING, ring entry J must read RUNNING or
+       DONE.
+   * - ``later I J``
+     - At the end, ring entry J must have run in a later epoch than ring
+       entry I, by the epochs of their result entries.
+
+The ``limit`` and ``uncommitted`` steps check that the case reached the state
+that it needs, and the run fails when it did not.
+
 Lane faults are forced by the injector of the inline fault tests
 (``dv/tb/sx_fault_inject.sv``, described in ``doc/verification_faults.rst``)
 with the same ``+faultN`` plusargs and expectations. The lookaside runs
@@ -1302,6 +1345,13 @@ Suites
        cycles after ABORT_ACK (``cpl_pause``, ``expect_window 1``), and the
        second lane fault is forced 300 cycles after the first LLR beat of the
        resubmitted job 0 is read.
+   * - ``enable_reject``
+     - A rejected job and a valid one (BG2, A 300, G 1,200, Qm 2) written
+       with CTRL.ENABLE clear and held for 3,000 cycles, for codes 1 (Qm 3),
+       2 (Nl 0), 3 (G 1,201), 8 (A 0) and 9 (G 0). In ``harq_mismatch`` a
+       job is decoded and committed first, and the held jobs are a
+       retransmission on its slot at another Zc, rejected for HARQ_MISMATCH,
+       and a valid job.
    * - ``proto_race``, ``short_jobs``
      - The inline fault cases of the same names, for descriptors written
        between the abort entry and ABORT_ACK

@@ -52,10 +52,15 @@ class LookasideCase:
         self.cpl_hold_until = None
         self.cpl_pause = 0
         self.expect_window = 0
+        self.steps = []
 
     @property
     def name(self):
         return self.case.name
+
+    def step(self, kind, first=0, second=0):
+        """Add a step of a scripted run, which writes descriptors and CTRL.ENABLE itself."""
+        self.steps.append((kind, first, second))
 
     def write(self, directory, quiet=False):
         case = self.case
@@ -117,6 +122,8 @@ class LookasideCase:
         for key in ("cpl_pause", "expect_window"):
             if getattr(self, key):
                 lines.append(f"{key} {getattr(self, key)}")
+        for kind, first, second in self.steps:
+            lines.append(f"step {kind} {first} {second}")
         (directory / "lookaside.txt").write_text("\n".join(lines) + "\n")
         return results
 
@@ -416,6 +423,60 @@ def suite_short_jobs():
     return [LookasideCase(gen_fault_cases.case_short_jobs(), ring_log2=3, cpl_log2=3)]
 
 
+def hold_enable_case(name, seed, rejected, code):
+    """A rejected job and a valid one queued with CTRL.ENABLE clear for 3,000 cycles.
+
+    Neither job may leave the queue before CTRL.ENABLE is set, so no
+    completion entry is written, both entries read QUEUED and
+    STATUS.OUTSTANDING reads 2 until then.
+    """
+    case = LookasideCase(Case(name, seed), ring_log2=3, cpl_log2=3)
+    job = case.case.add_raw(rejected, f"rejected with code {code}")
+    case.case.add("v", 300, bg=2, qm=2, nl=1, g=1200, slot=3, channel="mild",
+                  note="valid, queued behind the rejected job")
+    case.case.expect(job, f"reject with code {code}", lambda r: r.reject == code)
+    case.step("push", 2)
+    case.step("queued")
+    case.step("quiet", 3000)
+    case.step("enable", 1)
+    return case
+
+
+def suite_enable_reject():
+    """Rejected jobs queued with CTRL.ENABLE clear complete only once it is set."""
+    cases = []
+    for name, seed, job, code in (
+        ("qm", SEED + 51, Job(tbs=300, bg=2, g=1200, qm=3, nl=1, slot=2), 1),
+        ("nl", SEED + 52, Job(tbs=300, bg=2, g=1200, qm=2, nl=0, slot=2), 2),
+        ("g_multiple", SEED + 53, Job(tbs=300, bg=2, g=1201, qm=2, nl=1, slot=2), 3),
+        ("tbs_range", SEED + 54, Job(tbs=0, bg=2, g=1200, qm=2, nl=1, slot=2), 8),
+        ("g_short", SEED + 55, Job(tbs=300, bg=2, g=0, qm=2, nl=1, slot=2), 9),
+    ):
+        cases.append(hold_enable_case(name, seed, job, code))
+
+    # HARQ_MISMATCH: a retransmission with another Zc on the slot of a
+    # committed job, which would be rejected when it starts
+    case = LookasideCase(Case("harq_mismatch", SEED + 56), ring_log2=3, cpl_log2=3)
+    case.case.add("a", tbs_for(2, 36, 1, "many"), rate=0.5, qm=2, slot=1, channel="mild",
+                  max_iter=4, note="decoded and committed with CTRL.ENABLE set")
+    mismatch = case.case.add("m", tbs_for(2, 40, 1, "many"), rv=2, new_data=False, qm=2,
+                             g=1200, slot=1, channel="mild", max_iter=4,
+                             note="HARQ_MISMATCH, other Zc on the first job's slot")
+    case.case.add("v", 300, bg=2, qm=2, nl=1, g=1200, slot=3, channel="mild",
+                  note="valid, queued behind the rejected job")
+    case.case.expect(mismatch, "reject with HARQ_MISMATCH", lambda r: r.reject == 7)
+    case.step("enable", 1)
+    case.step("push", 1)
+    case.step("final", 0)
+    case.step("enable", 0)
+    case.step("push", 2)
+    case.step("queued")
+    case.step("quiet", 3000)
+    case.step("enable", 1)
+    cases.append(case)
+    return cases
+
+
 SUITES = {
     "smoke": lambda: wrap(gen_cases.suite_smoke()),
     "bg2": lambda: wrap(gen_cases.suite_bg2()),
@@ -437,6 +498,7 @@ SUITES = {
     "abort_twice": suite_abort_twice,
     "proto_race": suite_proto_race,
     "short_jobs": suite_short_jobs,
+    "enable_reject": suite_enable_reject,
 }
 
 

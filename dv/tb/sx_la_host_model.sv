@@ -253,6 +253,24 @@ module sx_la_host_model #(
   bit corrupt_result;
   bit corrupted;
 
+  // Scripted runs: the steps of lookaside.txt write the descriptors and
+  // CTRL.ENABLE in place of the free-running producer
+  localparam int STATE_QUEUED = 1;
+  localparam int STATE_RUNNING = 2;
+  localparam longint unsigned STEP_LIMIT = 400000;
+  string step_kind[$];
+  int step_first[$];
+  int step_second[$];
+  bit scripted;
+  bit enable_held;
+  int held_first;
+  int later_first[$];
+  int later_second[$];
+  int lowered_inst;
+  int lowered_jobs;
+  int lowered_low;
+  int lowered_high;
+
   initial begin
     now = 0;
     rng = rng_seed(plusarg_int("seed", 1), SALT);
@@ -266,6 +284,7 @@ module sx_la_host_model #(
     cpl_log2 = 4;
     race_pushes = plusarg_int("abort_race", 0);
     race_gap = plusarg_int("race_gap", 0);
+    scripted = 0;
     clear();
   end
 
@@ -357,6 +376,14 @@ module sx_la_host_model #(
     window_written = 0;
     job_compared.delete();
     job_lost.delete();
+    enable_held = scripted;
+    held_first  = 0;
+    later_first.delete();
+    later_second.delete();
+    lowered_inst = -1;
+    lowered_jobs = 0;
+    lowered_low  = 0;
+    lowered_high = 0;
   endfunction
 
   // Forget the host port traffic
@@ -407,6 +434,9 @@ module sx_la_host_model #(
     cpl_hold_limit = 50000;
     cpl_pause = 0;
     expect_window = 0;
+    step_kind.delete();
+    step_first.delete();
+    step_second.delete();
     result_size_given.delete();
     llr_fault_job.delete();
     llr_fault_beat.delete();
@@ -444,6 +474,14 @@ module sx_la_host_model #(
         end else begin
           note_error($sformatf("lookaside.txt line %0d not parsed", number));
         end
+      end else if (key == "step") begin
+        if ($sscanf(line, "%s %s %d %d", key, kind, first, second) == 4) begin
+          step_kind.push_back(kind);
+          step_first.push_back(first);
+          step_second.push_back(second);
+        end else begin
+          note_error($sformatf("lookaside.txt line %0d not parsed", number));
+        end
       end else if (key == "result_size") begin
         if ($sscanf(line, "%s %d %d", key, first, second) == 3) result_size_given[first] = second;
         else note_error($sformatf("lookaside.txt line %0d not parsed", number));
@@ -474,6 +512,7 @@ module sx_la_host_model #(
     void'($value$plusargs("cpl_log2=%d", cpl_log2));
     void'($value$plusargs("push_limit=%d", push_limit));
     watch_pushes = expect_reuses > 0 || expect_handle_waits > 0;
+    scripted = step_kind.size() > 0;
   endfunction
 
   function automatic void load_case(string dir);
@@ -605,7 +644,7 @@ module sx_la_host_model #(
     foreach (config_addr[i]) begin
       if (config_addr[i] == REG_CTRL) begin
         ctrl_written = 1;
-        if (hold_enable || enable_when_queued) continue;
+        if (hold_enable || enable_when_queued || scripted) continue;
       end
       u_apb.write_expect(config_addr[i], config_data[i], 0);
       if (config_addr[i] == REG_IRQ_ENABLE) irq_enable = config_data[i];
@@ -618,8 +657,8 @@ module sx_la_host_model #(
     u_apb.write_expect(REG_CPL_SIZE, 32'(cpl_log2), 0);
     irq_enable[IRQ_COMPLETION] = 1;
     u_apb.write_expect(REG_IRQ_ENABLE, irq_enable, 0);
-    ctrl_enable = 1;
-    if (!hold_enable && !enable_when_queued && !ctrl_written)
+    ctrl_enable = !scripted;
+    if (!hold_enable && !enable_when_queued && !scripted && !ctrl_written)
       u_apb.write_expect(REG_CTRL, 32'h1 << CTRL_ENABLE, 0);
   endtask
 
@@ -1560,6 +1599,16 @@ module sx_la_host_model #(
   // A result entry goes out only after its job's packet has been read whole
   function automatic void check_entry_write(res_beat_t entry, longint unsigned first);
     int inst;
+    if (enable_held && int'(entry[ENTRY_KIND_LSB+:4]) == KIND_RESULT)
+      for (int held = held_first; held < produced; held++)
+      if (entry[ENTRY_TAG_LSB+:16] == desc3[inst_job[held]][31:16])
+        note_error($sformatf(
+                   "result entry %h of ring entry %0d (job %0d), queued with CTRL.ENABLE clear, written at cycle %0d before CTRL.ENABLE was set",
+                   entry,
+                   held,
+                   inst_job[held],
+                   first
+                   ));
     if (int'(entry[ENTRY_KIND_LSB+:4]) != KIND_RESULT) return;
     inst = result_writes++;
     entry_write[inst] = first;
@@ -1779,6 +1828,327 @@ module sx_la_host_model #(
     return waiting_inst.size() > 0;
   endfunction
 
+  // Scripted runs
+
+  // Word 0 of the status entry of a ring entry's handle
+  task automatic read_status(int inst, output logic [31:0] value);
+    u_apb.read_ok(REG_JOB_STATUS + 12'(32 * (inst % JOBS)), value);
+  endtask
+
+  // Write the next descriptors and advance RING_HEAD over them
+  task automatic push_descriptors(int count);
+    int modulus;
+    modulus = 2 << ring_log2;
+    if (count > submit.size()) begin
+      note_error($sformatf("step push %0d with %0d jobs left to write", count, submit.size()));
+      count = submit.size();
+    end
+    for (int i = 0; i < count; i++) begin
+      logic [31:0] tail;
+      forever begin
+        u_apb.read_ok(REG_RING_TAIL, tail);
+        tail_seen += (int'(tail) - tail_seen % modulus + modulus) % modulus;
+        if (produced - tail_seen < ring_size()) break;
+        repeat (16) @(posedge clk);
+      end
+      written_at[produced] = now;
+      inst_job.push_back(submit.pop_front());
+      u_mem.poke(RING_BASE + addr_t'(produced % ring_size()) * DESC_BYTES, descriptor(
+                 inst_job[produced]));
+      produced++;
+    end
+    head_count = produced;
+    u_apb.write_expect(REG_RING_HEAD, 32'(head_count % modulus), 0);
+    $display("[%0d] step: RING_HEAD advanced over ring entries 0 to %0d", now, produced - 1);
+  endtask
+
+  // Wait until RING_TAIL has passed every descriptor written
+  task automatic wait_queued();
+    logic [31:0] tail;
+    longint unsigned start;
+    start = now;
+    forever begin
+      u_apb.read_ok(REG_RING_TAIL, tail);
+      if (int'(tail) == produced % (2 << ring_log2)) break;
+      if (now - start > STEP_LIMIT) begin
+        note_error($sformatf(
+                   "hang: RING_TAIL %0d after %0d cycles, %0d descriptors written",
+                   tail,
+                   now - start,
+                   produced
+                   ));
+        return;
+      end
+      repeat (16) @(posedge clk);
+    end
+    $display("[%0d] step: all %0d descriptors queued", now, produced);
+  endtask
+
+  // Wait until a ring entry's status reads STATE or a later state
+  task automatic wait_state(int inst, int state);
+    logic [31:0] value;
+    longint unsigned start;
+    start = now;
+    forever begin
+      read_status(inst, value);
+      if (int'(value[2:0]) >= state) break;
+      if (now - start > STEP_LIMIT) begin
+        note_error($sformatf(
+                   "hang: ring entry %0d reads state %0d after %0d cycles, waiting for %0d",
+                   inst,
+                   value[2:0],
+                   now - start,
+                   state
+                   ));
+        return;
+      end
+    end
+    $display("[%0d] step: ring entry %0d reads state %0d", now, inst, value[2:0]);
+  endtask
+
+  // Wait until a ring entry has its final entry taken: a result that is
+  // final when sent, or the commit of its epoch
+  task automatic wait_final(int inst);
+    longint unsigned start;
+    start = now;
+    while (!inst_final.exists(
+        inst
+    )) begin
+      if (now - start > STEP_LIMIT) begin
+        note_error($sformatf("hang: ring entry %0d not final after %0d cycles", inst, now - start));
+        return;
+      end
+      @(posedge clk);
+    end
+    $display("[%0d] step: ring entry %0d final in state %0d", now, inst, inst_final[inst]);
+  endtask
+
+  // Write CTRL.ENABLE. No completion entry may be written while it is clear,
+  // because no job leaves the queue, and the descriptors written from here
+  // on stay queued.
+  task automatic set_enable(bit value);
+    if (value) enable_held = 0;
+    ctrl_enable = value;
+    u_apb.write_expect(REG_CTRL, 32'(value) << CTRL_ENABLE, 0);
+    if (!value) begin
+      enable_held = 1;
+      held_first  = produced;
+    end
+    $display("[%0d] step: CTRL.ENABLE %0d", now, value);
+  endtask
+
+  // Hold CTRL.ENABLE clear for some cycles: the jobs written since it was
+  // cleared stay queued, their handles in use, and no job is rejected
+  task automatic hold_quiet(int cycles);
+    logic [31:0] value;
+    logic [31:0] head;
+    int outstanding;
+    bit reported;
+    longint unsigned start;
+    if (!enable_held) note_error("step quiet with CTRL.ENABLE set");
+    outstanding = produced - held_first;
+    u_apb.read_ok(REG_CPL_HEAD, head);
+    reported = 0;
+    start = now;
+    while (now - start < longint'(cycles)) begin
+      repeat (32) @(posedge clk);
+      u_apb.read_ok(REG_STATUS, value);
+      if (int'(value[5:0]) != outstanding && !reported) begin
+        note_error($sformatf(
+                   "STATUS.OUTSTANDING %0d %0d cycles into the hold with CTRL.ENABLE clear, expected %0d",
+                   value[5:0],
+                   now - start,
+                   outstanding
+                   ));
+        reported = 1;
+      end
+    end
+    for (int inst = held_first; inst < produced; inst++) begin
+      read_status(inst, value);
+      if (int'(value[2:0]) != STATE_QUEUED)
+        note_error($sformatf(
+                   "ring entry %0d (job %0d, handle %0d) reads state %0d (word 0 0x%h) after %0d cycles with CTRL.ENABLE clear, expected %0d",
+                   inst,
+                   inst_job[inst],
+                   inst % JOBS,
+                   value[2:0],
+                   value,
+                   cycles,
+                   STATE_QUEUED
+                   ));
+    end
+    u_apb.read_ok(REG_CPL_HEAD, value);
+    if (value != head)
+      note_error($sformatf("CPL_HEAD moved from %0d to %0d with CTRL.ENABLE clear", head, value));
+    u_apb.read_ok(REG_IRQ_STATUS, value);
+    if (rejects == 0 && value[IRQ_REJECT])
+      note_error($sformatf("IRQ_STATUS 0x%h: REJECT set with CTRL.ENABLE clear", value));
+    $display("[%0d] step: %0d cycles with CTRL.ENABLE clear and %0d jobs queued", now, cycles,
+             outstanding);
+  endtask
+
+  // Lower EPOCH_JOBS once a ring entry reads RUNNING. The open epoch closes
+  // with the jobs started when the write completes, which are those seen
+  // started before the write at least and those seen after it at most.
+  task automatic lower_epoch_jobs(int inst, int jobs);
+    logic [31:0] value;
+    u_apb.read_ok(REG_EPOCH_JOBS, value);
+    wait_state(inst, STATE_RUNNING);
+    count_started(inst + 1, lowered_low);
+    u_apb.write_expect(REG_EPOCH_JOBS, 32'(jobs), 0);
+    count_started(lowered_low, lowered_high);
+    if (lowered_low >= int'(value[5:0]))
+      note_error($sformatf(
+                 "case not reached: %0d jobs started before EPOCH_JOBS %0d was lowered to %0d",
+                 lowered_low,
+                 value[5:0],
+                 jobs
+                 ));
+    lowered_inst = inst;
+    lowered_jobs = jobs;
+    $display(
+        "[%0d] step: EPOCH_JOBS %0d written with ring entries 0 to %0d started, %0d by the read after",
+        now, jobs, lowered_low - 1, lowered_high - 1);
+  endtask
+
+  task automatic count_started(int first, output int count);
+    count = first;
+    while (count < produced) begin
+      logic [31:0] value;
+      read_status(count, value);
+      if (int'(value[2:0]) < STATE_RUNNING) break;
+      count++;
+    end
+  endtask
+
+  // Once a ring entry reads RUNNING, the uncommitted epochs must be at the limit of four
+  task automatic expect_limit(int inst);
+    logic [31:0] value;
+    wait_state(inst, STATE_RUNNING);
+    u_apb.read_ok(REG_STATUS, value);
+    if (int'(value[14:12]) != 4)
+      note_error($sformatf(
+                 "case not reached: STATUS 0x%h shows %0d uncommitted epochs when ring entry %0d reads RUNNING, the case needs 4",
+                 value,
+                 value[14:12],
+                 inst
+                 ));
+    $display("[%0d] step: ring entry %0d started with %0d uncommitted epochs", now, inst,
+             value[14:12]);
+  endtask
+
+  // Once a ring entry reads RUNNING, another must still wait for its epoch's commit
+  task automatic expect_uncommitted(int inst, int older);
+    logic [31:0] value;
+    wait_state(inst, STATE_RUNNING);
+    read_status(older, value);
+    if (!(int'(value[2:0]) inside {STATE_RUNNING, 3}))
+      note_error($sformatf(
+                 "case not reached: ring entry %0d reads state %0d when ring entry %0d reads RUNNING, the case needs it uncommitted",
+                 older,
+                 value[2:0],
+                 inst
+                 ));
+    $display("[%0d] step: ring entry %0d started with ring entry %0d in state %0d", now, inst,
+             older, value[2:0]);
+  endtask
+
+  task automatic script_loop();
+    foreach (step_kind[i]) begin
+      case (step_kind[i])
+        "push": push_descriptors(step_first[i]);
+        "queued": wait_queued();
+        "state": wait_state(step_first[i], step_second[i]);
+        "final": wait_final(step_first[i]);
+        "enable": set_enable(step_first[i] != 0);
+        "quiet": hold_quiet(step_first[i]);
+        "epoch_jobs": lower_epoch_jobs(step_first[i], step_second[i]);
+        "limit": expect_limit(step_first[i]);
+        "uncommitted": expect_uncommitted(step_first[i], step_second[i]);
+        "later": begin
+          later_first.push_back(step_first[i]);
+          later_second.push_back(step_second[i]);
+        end
+        default: note_error($sformatf("unknown step %s", step_kind[i]));
+      endcase
+    end
+    if (submit.size() > 0)
+      note_error($sformatf("%0d jobs never written by the steps", submit.size()));
+    if (!ctrl_enable) note_error("the steps end with CTRL.ENABLE clear");
+    forever @(posedge clk);
+  endtask
+
+  // Epochs of the scripted runs, from the result entries
+  function automatic int entry_epoch(int inst);
+    if (!job_epoch.exists(inst_job[inst])) return -1;
+    return job_epoch[inst_job[inst]];
+  endfunction
+
+  function automatic void check_script_epochs();
+    foreach (later_first[i]) begin
+      int first;
+      int second;
+      first  = entry_epoch(later_first[i]);
+      second = entry_epoch(later_second[i]);
+      if (first < 0 || second < 0 || !(((second - first + 256) % 256) inside {[1 : 127]}))
+        note_error($sformatf(
+                   "ring entry %0d (job %0d) ran in epoch %0d, expected an epoch after the epoch %0d of ring entry %0d",
+                   later_second[i],
+                   inst_job[later_second[i]],
+                   second,
+                   first,
+                   later_first[i]
+                   ));
+    end
+    if (lowered_inst >= 0) begin
+      int first_epoch;
+      int count;
+      int start;
+      int previous;
+      first_epoch = entry_epoch(0);
+      count = 0;
+      while (count < produced && entry_epoch(count) == first_epoch) count++;
+      if (count < lowered_low || count > lowered_high)
+        note_error($sformatf(
+                   "epoch %0d holds ring entries 0 to %0d, expected it to close with the %0d to %0d jobs started when EPOCH_JOBS %0d was written",
+                   first_epoch,
+                   count - 1,
+                   lowered_low,
+                   lowered_high,
+                   lowered_jobs
+                   ));
+
+      // Later epochs in ring order, none above the lowered EPOCH_JOBS
+      start = count;
+      previous = first_epoch;
+      while (start < produced) begin
+        int epoch;
+        int last;
+        epoch = entry_epoch(start);
+        if (!(((epoch - previous + 256) % 256) inside {[1 : 127]}))
+          note_error($sformatf(
+                     "ring entry %0d ran in epoch %0d, after ring entry %0d in epoch %0d",
+                     start,
+                     epoch,
+                     start - 1,
+                     previous
+                     ));
+        previous = epoch;
+        last = start;
+        while (last + 1 < produced && entry_epoch(last + 1) == epoch) last++;
+        if (last - start + 1 > lowered_jobs)
+          note_error($sformatf(
+                     "epoch %0d holds ring entries %0d to %0d, above EPOCH_JOBS %0d",
+                     epoch,
+                     start,
+                     last,
+                     lowered_jobs
+                     ));
+        start = last + 1;
+      end
+    end
+  endfunction
+
   // Run the case until every expected job is released or a stop is requested
   task automatic run();
     prepare_memory();
@@ -1786,7 +2156,8 @@ module sx_la_host_model #(
     fork
       begin
         fork
-          produce_loop();
+          if (scripted) script_loop();
+          else produce_loop();
           consume_loop();
           hold_loop();
           push_watch_loop();
@@ -1965,6 +2336,7 @@ module sx_la_host_model #(
       note_error($sformatf("STATUS 0x%h at the end: jobs, epochs or an abort outstanding", value));
     check_jobs_final();
     check_status_table();
+    check_script_epochs();
 
     // Interrupt status of both variants' bits and the lookaside bits
     u_apb.read_ok(REG_IRQ_STATUS, value);
