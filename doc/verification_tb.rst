@@ -1352,6 +1352,16 @@ Suites
        job is decoded and committed first, and the held jobs are a
        retransmission on its slot at another Zc, rejected for HARQ_MISMATCH,
        and a valid job.
+   * - ``epoch_close``
+     - ``limit``: a slow BG1 job (A 8,000, G 30,000, 12 iterations, LLRs
+       that never decode) and two small ones, each written once the one
+       before reads RUNNING, then two more written with CTRL.ENABLE clear.
+       The fourth starts at the limit of four uncommitted epochs, so the
+       fifth must run in a later epoch. ``head_wait``: the slow job A, then
+       a small job C and an rv 2 retransmission B of A written with
+       CTRL.ENABLE clear, so B must run in a later epoch than C.
+       ``lowered``: 12 small jobs written with CTRL.ENABLE clear, and
+       EPOCH_JOBS lowered from 8 to 2 once the fourth reads RUNNING.
    * - ``proto_race``, ``short_jobs``
      - The inline fault cases of the same names, for descriptors written
        between the abort entry and ABORT_ACK

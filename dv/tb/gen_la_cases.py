@@ -477,6 +477,66 @@ def suite_enable_reject():
     return cases
 
 
+def slow_job(case, key, slot, note):
+    """A BG1 job of 469 beats whose LLRs never decode, so that its epoch stays uncommitted."""
+    return case.add(key, 8000, bg=1, qm=2, nl=1, g=30000, slot=slot, channel="fail", max_iter=12,
+                    note=note)
+
+
+def suite_epoch_close():
+    """The open epoch closes when no queued job can join it, or when EPOCH_JOBS is lowered."""
+    cases = []
+
+    # The limit: three one-job epochs are uncommitted behind a slow first job
+    # when the slot 3 job starts, so its epoch closes at its start and the
+    # slot 4 job runs in the next one
+    case = LookasideCase(Case("limit", SEED + 61), ring_log2=3, cpl_log2=3)
+    slow_job(case.case, "a", 0, "decodes slowly in epoch 0")
+    a = tbs_for(2, 36, 1, "many")
+    for slot in range(1, 5):
+        case.case.add(("s", slot), a, rate=0.5, qm=2, slot=slot, channel="mild", max_iter=4)
+    case.step("enable", 1)
+    for job in range(3):
+        case.step("push", 1)
+        case.step("state", job, 2)
+    case.step("enable", 0)
+    case.step("push", 2)
+    case.step("queued")
+    case.step("enable", 1)
+    case.step("limit", 3)
+    case.step("later", 3, 4)
+    cases.append(case)
+
+    # A head job that waits for an older epoch: C opens epoch 1, and the
+    # retransmission B behind it waits for the commit of epoch 0, so epoch 1
+    # closes at C's start and B runs in epoch 2
+    case = LookasideCase(Case("head_wait", SEED + 62), ring_log2=3, cpl_log2=3)
+    slow_job(case.case, "a", 1, "new data A, decodes slowly in epoch 0")
+    case.case.add("c", a, rate=0.5, qm=2, slot=2, channel="mild", max_iter=4, note="C")
+    case.case.add("a", 8000, bg=1, rv=2, new_data=False, qm=2, nl=1, g=30000, slot=1,
+                  channel="mild", max_iter=12, note="B, rv 2 retransmission of A")
+    case.step("enable", 1)
+    case.step("push", 1)
+    case.step("state", 0, 2)
+    case.step("enable", 0)
+    case.step("push", 2)
+    case.step("queued")
+    case.step("enable", 1)
+    case.step("uncommitted", 1, 0)
+    case.step("later", 1, 2)
+    cases.append(case)
+
+    # EPOCH_JOBS lowered from 8 to 2 once job 3 reads RUNNING
+    case = LookasideCase(Case("lowered", SEED + 63), ring_log2=4, cpl_log2=4)
+    small_jobs(case.case, 12)
+    case.step("push", 12)
+    case.step("queued")
+    case.step("enable", 1)
+    case.step("epoch_jobs", 3, 2)
+    cases.append(case)
+    return cases
+
+
 SUITES = {
     "smoke": lambda: wrap(gen_cases.suite_smoke()),
     "bg2": lambda: wrap(gen_cases.suite_bg2()),
@@ -499,6 +559,7 @@ SUITES = {
     "proto_race": suite_proto_race,
     "short_jobs": suite_short_jobs,
     "enable_reject": suite_enable_reject,
+    "epoch_close": suite_epoch_close,
 }
 
 
