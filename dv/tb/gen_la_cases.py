@@ -52,10 +52,15 @@ class LookasideCase:
         self.cpl_hold_until = None
         self.cpl_pause = 0
         self.expect_window = 0
+        self.steps = []
 
     @property
     def name(self):
         return self.case.name
+
+    def step(self, kind, first=0, second=0):
+        """Add a step of a scripted run, which writes descriptors and CTRL.ENABLE itself."""
+        self.steps.append((kind, first, second))
 
     def write(self, directory, quiet=False):
         case = self.case
@@ -117,6 +122,8 @@ class LookasideCase:
         for key in ("cpl_pause", "expect_window"):
             if getattr(self, key):
                 lines.append(f"{key} {getattr(self, key)}")
+        for kind, first, second in self.steps:
+            lines.append(f"step {kind} {first} {second}")
         (directory / "lookaside.txt").write_text("\n".join(lines) + "\n")
         return results
 
@@ -416,6 +423,120 @@ def suite_short_jobs():
     return [LookasideCase(gen_fault_cases.case_short_jobs(), ring_log2=3, cpl_log2=3)]
 
 
+def hold_enable_case(name, seed, rejected, code):
+    """A rejected job and a valid one queued with CTRL.ENABLE clear for 3,000 cycles.
+
+    Neither job may leave the queue before CTRL.ENABLE is set, so no
+    completion entry is written, both entries read QUEUED and
+    STATUS.OUTSTANDING reads 2 until then.
+    """
+    case = LookasideCase(Case(name, seed), ring_log2=3, cpl_log2=3)
+    job = case.case.add_raw(rejected, f"rejected with code {code}")
+    case.case.add("v", 300, bg=2, qm=2, nl=1, g=1200, slot=3, channel="mild",
+                  note="valid, queued behind the rejected job")
+    case.case.expect(job, f"reject with code {code}", lambda r: r.reject == code)
+    case.step("push", 2)
+    case.step("queued")
+    case.step("quiet", 3000)
+    case.step("enable", 1)
+    return case
+
+
+def suite_enable_reject():
+    """Rejected jobs queued with CTRL.ENABLE clear complete only once it is set."""
+    cases = []
+    for name, seed, job, code in (
+        ("qm", SEED + 51, Job(tbs=300, bg=2, g=1200, qm=3, nl=1, slot=2), 1),
+        ("nl", SEED + 52, Job(tbs=300, bg=2, g=1200, qm=2, nl=0, slot=2), 2),
+        ("g_multiple", SEED + 53, Job(tbs=300, bg=2, g=1201, qm=2, nl=1, slot=2), 3),
+        ("tbs_range", SEED + 54, Job(tbs=0, bg=2, g=1200, qm=2, nl=1, slot=2), 8),
+        ("g_short", SEED + 55, Job(tbs=300, bg=2, g=0, qm=2, nl=1, slot=2), 9),
+    ):
+        cases.append(hold_enable_case(name, seed, job, code))
+
+    # HARQ_MISMATCH: a retransmission with another Zc on the slot of a
+    # committed job, which would be rejected when it starts
+    case = LookasideCase(Case("harq_mismatch", SEED + 56), ring_log2=3, cpl_log2=3)
+    case.case.add("a", tbs_for(2, 36, 1, "many"), rate=0.5, qm=2, slot=1, channel="mild",
+                  max_iter=4, note="decoded and committed with CTRL.ENABLE set")
+    mismatch = case.case.add("m", tbs_for(2, 40, 1, "many"), rv=2, new_data=False, qm=2,
+                             g=1200, slot=1, channel="mild", max_iter=4,
+                             note="HARQ_MISMATCH, other Zc on the first job's slot")
+    case.case.add("v", 300, bg=2, qm=2, nl=1, g=1200, slot=3, channel="mild",
+                  note="valid, queued behind the rejected job")
+    case.case.expect(mismatch, "reject with HARQ_MISMATCH", lambda r: r.reject == 7)
+    case.step("enable", 1)
+    case.step("push", 1)
+    case.step("final", 0)
+    case.step("enable", 0)
+    case.step("push", 2)
+    case.step("queued")
+    case.step("quiet", 3000)
+    case.step("enable", 1)
+    cases.append(case)
+    return cases
+
+
+def slow_job(case, key, slot, note):
+    """A BG1 job of 469 beats whose LLRs never decode, so that its epoch stays uncommitted."""
+    return case.add(key, 8000, bg=1, qm=2, nl=1, g=30000, slot=slot, channel="fail", max_iter=12,
+                    note=note)
+
+
+def suite_epoch_close():
+    """The open epoch closes when no queued job can join it, or when EPOCH_JOBS is lowered."""
+    cases = []
+
+    # The limit: three one-job epochs are uncommitted behind a slow first job
+    # when the slot 3 job starts, so its epoch closes at its start and the
+    # slot 4 job runs in the next one
+    case = LookasideCase(Case("limit", SEED + 61), ring_log2=3, cpl_log2=3)
+    slow_job(case.case, "a", 0, "decodes slowly in epoch 0")
+    a = tbs_for(2, 36, 1, "many")
+    for slot in range(1, 5):
+        case.case.add(("s", slot), a, rate=0.5, qm=2, slot=slot, channel="mild", max_iter=4)
+    case.step("enable", 1)
+    for job in range(3):
+        case.step("push", 1)
+        case.step("state", job, 2)
+    case.step("enable", 0)
+    case.step("push", 2)
+    case.step("queued")
+    case.step("enable", 1)
+    case.step("limit", 3)
+    case.step("later", 3, 4)
+    cases.append(case)
+
+    # A head job that waits for an older epoch: C opens epoch 1, and the
+    # retransmission B behind it waits for the commit of epoch 0, so epoch 1
+    # closes at C's start and B runs in epoch 2
+    case = LookasideCase(Case("head_wait", SEED + 62), ring_log2=3, cpl_log2=3)
+    slow_job(case.case, "a", 1, "new data A, decodes slowly in epoch 0")
+    case.case.add("c", a, rate=0.5, qm=2, slot=2, channel="mild", max_iter=4, note="C")
+    case.case.add("a", 8000, bg=1, rv=2, new_data=False, qm=2, nl=1, g=30000, slot=1,
+                  channel="mild", max_iter=12, note="B, rv 2 retransmission of A")
+    case.step("enable", 1)
+    case.step("push", 1)
+    case.step("state", 0, 2)
+    case.step("enable", 0)
+    case.step("push", 2)
+    case.step("queued")
+    case.step("enable", 1)
+    case.step("uncommitted", 1, 0)
+    case.step("later", 1, 2)
+    cases.append(case)
+
+    # EPOCH_JOBS lowered from 8 to 2 once job 3 reads RUNNING
+    case = LookasideCase(Case("lowered", SEED + 63), ring_log2=4, cpl_log2=4)
+    small_jobs(case.case, 12)
+    case.step("push", 12)
+    case.step("queued")
+    case.step("enable", 1)
+    case.step("epoch_jobs", 3, 2)
+    cases.append(case)
+    return cases
+
+
 SUITES = {
     "smoke": lambda: wrap(gen_cases.suite_smoke()),
     "bg2": lambda: wrap(gen_cases.suite_bg2()),
@@ -437,6 +558,8 @@ SUITES = {
     "abort_twice": suite_abort_twice,
     "proto_race": suite_proto_race,
     "short_jobs": suite_short_jobs,
+    "enable_reject": suite_enable_reject,
+    "epoch_close": suite_epoch_close,
 }
 
 
