@@ -2821,8 +2821,8 @@ of the idle decoder, and 45,873 cycles at 75.5 % decoder load with twelve
 iterations a job in ``sweep_load/sweep_time`` (73.9 % with eleven), and
 46,185 cycles at 75.7 % on the RTL with the registered Q RAM writes. In
 ``make test-online`` (``sweep_time_75_load``, with code blocks of 1,400 to
-4,200 cycles in place of 1,200 to 3,600) the longest sweep at load took
-63,208 cycles at 74.6 % decoder load. Neither the array nor
+4,200 cycles in place of 1,200 to 3,600) the longest sweep at load takes
+77,460 cycles at 75.1 % decoder load. Neither the array nor
 ``sx_online_test`` has been synthesized since the change.
 
 Fault simulation

@@ -672,7 +672,10 @@ previous epoch closed, and closes after EPOCH_JOBS jobs, when the queue holds
 no job that could start, or on EPOCH_CLOSE. A job's epoch is the open epoch
 when it starts. At most four epochs are uncommitted, and at that limit no job
 starts. A job that waits only for CTRL.ENABLE counts as one that could start.
-To close the epoch while such a job waits, write CTRL.EPOCH_CLOSE.
+To close the epoch while such a job waits, write CTRL.EPOCH_CLOSE. An epoch
+whose job count is at or above EPOCH_JOBS, for example after the register is
+lowered, takes no further start and closes once no start is under way. A job
+whose start was already under way when the write completed can still join it.
 
 An epoch has drained when every code block of its jobs has been decoded and
 read out and every soft-buffer write of its jobs has a write response. It
