@@ -295,6 +295,29 @@ CASES = [
         ],
     },
     {
+        # Rejected and cancelled jobs count their packets against max(1, ceil(G / 64))
+        # beats as decoded ones do, with decoded jobs between them
+        "name": "undecoded_length",
+        "seed": 128,
+        "tb": STALLS,
+        "jobs": [
+            job(tbs=8000, bg=BG1, qm=2, nl=1, rv=0, g=2 * 3000),
+            job(tbs=300, bg=BG2, qm=3, nl=1, rv=0, g=800, extra_beats=3),
+            job(tbs=300, bg=BG2, qm=3, nl=1, rv=0, g=800, drop_beats=4),
+            job(tbs=700, bg=BG2, qm=4, nl=1, rv=1, g=4 * 700, drop_beats=20, cancel=True),
+            job(tbs=700, bg=BG2, qm=2, nl=1, rv=2, g=2 * 700, extra_beats=1, cancel=True),
+            job(tbs=700, bg=BG2, qm=2, nl=1, rv=0, g=2 * 700, drop_beats=3),
+            job(tbs=700, bg=BG2, qm=6, nl=1, rv=3, g=6 * 100, cancel=True),
+            job(tbs=300, bg=BG2, qm=5, nl=1, rv=0, g=640),
+            job(tbs=300, bg=BG2, qm=2, nl=1, rv=0, g=0),
+            job(tbs=300, bg=BG2, qm=2, nl=1, rv=0, g=0, extra_beats=1),
+            job(tbs=300, bg=BG2, qm=2, nl=1, rv=0, g=65, drop_beats=1),
+            job(tbs=300, bg=BG2, qm=2, nl=1, rv=0, g=2 * 500, extra_beats=2),
+            job(tbs=700, bg=BG2, qm=4, nl=1, rv=1, g=4 * 640, extra_beats=1, cancel=True),
+            job(tbs=700, bg=BG2, qm=4, nl=1, rv=1, g=4 * 300),
+        ],
+    },
+    {
         "name": "tiny_code_blocks",
         "seed": 116,
         "tb": STALLS,

@@ -271,10 +271,8 @@ def make_packet(llrs, extra_beats=0, drop_beats=0, fill=0):
 
 
 def expected_events(job, beats):
-    """(handle, short, long) for a decoded job whose packet length is wrong."""
-    if not job.decode:
-        return None
-    need = -(-job.desc.g // LLR_BEAT)
+    """(handle, short, long) for a job whose packet length is wrong, decoded or not."""
+    need = max(1, -(-job.desc.g // LLR_BEAT))
     if len(beats) < need:
         return (job.handle, 1, 0)
     if len(beats) > need:
