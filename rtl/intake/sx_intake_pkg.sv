@@ -16,6 +16,9 @@ package sx_intake_pkg;
   // Packets a job may have opened ahead of the splitter
   localparam int PACKET_CREDIT_W = 2;
 
+  // Beat index within a packet
+  localparam int PACKET_BEAT_W = G_W - LANE_SEL_W;
+
   typedef logic [LLR_BUS_W-1:0] beat_data_t;
   typedef logic [CHUNK_BUFFERS-1:0] buffer_mask_t;
   typedef logic [PACKET_CREDIT_W-1:0] packet_credit_t;
@@ -44,8 +47,9 @@ package sx_intake_pkg;
   } intake_job_t;
 
   typedef struct packed {
-    logic        decode;
-    intake_job_t job;
+    logic                     decode;
+    logic [PACKET_BEAT_W-1:0] last_beat;
+    intake_job_t              job;
   } queued_job_t;
 
   // Part of a beat that lands in one code block, written to at most two slots

@@ -22,89 +22,95 @@ module sx_llr_intake
   // The event enum lives in the status interface, so its code is cast here
   localparam status_event_e JOB_ERRORS_EVENT = status_event_e'(1);
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     SPLIT_IDLE,
     SPLIT_RUN,
     SPLIT_PAD,
+    SPLIT_SKIP,
     SPLIT_DRAIN
   } split_state_e;
 
   // Input side
-  beat_data_t                       beat_in;
-  logic                             beat_fifo_ready;
-  logic                             head_valid;
-  logic                             head_pop;
-  beat_t                            head;
-  packet_credit_t                   packet_credit;
-  logic                             packet_open;
-  logic                             job_push;
-  logic                             packet_end;
-  logic                             job_end;
-  queued_job_t                      job_in;
-  logic                             job_head_valid;
-  logic                             job_head_pop;
-  queued_job_t                      job_head;
+  beat_data_t                         beat_in;
+  logic                               beat_fifo_ready;
+  logic                               head_valid;
+  logic                               head_pop;
+  beat_t                              head;
+  packet_credit_t                     packet_credit;
+  logic                               packet_open;
+  logic                               job_push;
+  logic                               packet_end;
+  logic                               job_end;
+  queued_job_t                        job_in;
+  logic                               job_head_valid;
+  logic                               job_head_pop;
+  queued_job_t                        job_head;
 
   // Splitter state
-  split_state_e                     state;
-  intake_job_t                      current;
-  cb_t                              r;
-  logic                             last_cb;
-  logic           [        E_W-1:0] cb_left;
-  logic           [ LANE_SEL_W-1:0] tail;
-  logic                             has_tail;
-  logic           [          E_W:0] before_tail;
-  logic           [    CHUNK_W-1:0] chunk;
-  logic           [ LANE_SEL_W-1:0] chunk_lane;
-  logic           [ SLOT_SEL_W-1:0] chunk_slot;
-  logic                             cur_buffer;
-  logic           [ LANE_SEL_W-1:0] beat_lane;
+  split_state_e                       state;
+  intake_job_t                        current;
+  cb_t                                r;
+  logic                               last_cb;
+  logic           [          E_W-1:0] cb_left;
+  logic           [   LANE_SEL_W-1:0] tail;
+  logic                               has_tail;
+  logic           [            E_W:0] before_tail;
+  logic           [      CHUNK_W-1:0] chunk;
+  logic           [   LANE_SEL_W-1:0] chunk_lane;
+  logic           [   SLOT_SEL_W-1:0] chunk_slot;
+  logic                               cur_buffer;
+  logic           [   LANE_SEL_W-1:0] beat_lane;
+  logic           [PACKET_BEAT_W-1:0] skip_left;
 
   // Splitter step
-  logic           [RUN_COUNT_W-1:0] avail;
-  logic                             ends_cb;
-  logic           [RUN_COUNT_W-1:0] seg_len;
-  logic           [RUN_COUNT_W-1:0] end_pos;
-  logic                             fills_slot;
-  logic                             crosses;
-  logic                             last_slot;
-  logic                             next_touched;
-  logic                             seal_current;
-  logic                             seal_following;
-  logic                             beat_done;
-  logic                             job_done;
-  logic           [RUN_COUNT_W-1:0] last_count;
-  logic                             have_data;
-  logic                             permit;
-  logic                             fire;
-  logic                             next_high;
-  logic                             start_next;
-  logic                             short_event;
-  logic                             in_tail;
-  logic                             second_tail;
-  logic                             seal_current_chunk;
-  logic                             seal_following_chunk;
-  logic                             seal_tail;
-  logic                             next_buffer;
-  logic                             next_short;
-  logic           [        E_W-1:0] next_e;
-  logic           [        E_W-1:0] next_before;
-  logic           [RUN_COUNT_W-1:0] next_len;
-  logic                             straddle;
-  logic                             beat_used;
-  logic                             long_event;
+  logic           [  RUN_COUNT_W-1:0] avail;
+  logic                               ends_cb;
+  logic           [  RUN_COUNT_W-1:0] seg_len;
+  logic           [  RUN_COUNT_W-1:0] end_pos;
+  logic                               fills_slot;
+  logic                               crosses;
+  logic                               last_slot;
+  logic                               next_touched;
+  logic                               seal_current;
+  logic                               seal_following;
+  logic                               beat_done;
+  logic                               job_done;
+  logic           [  RUN_COUNT_W-1:0] last_count;
+  logic                               have_data;
+  logic                               permit;
+  logic                               fire;
+  logic                               next_high;
+  logic                               start_next;
+  logic                               short_event;
+  logic                               in_tail;
+  logic                               second_tail;
+  logic                               seal_current_chunk;
+  logic                               seal_following_chunk;
+  logic                               seal_tail;
+  logic                               next_buffer;
+  logic                               next_short;
+  logic           [          E_W-1:0] next_e;
+  logic           [          E_W-1:0] next_before;
+  logic           [  RUN_COUNT_W-1:0] next_len;
+  logic                               straddle;
+  logic                               beat_used;
+  logic                               long_event;
+  logic                               run_short;
+  logic                               run_long;
+  logic                               skip_short;
+  logic                               skip_long;
 
   // Chunk store side
-  segment_t                         segment;
-  buffer_mask_t                     seal;
-  chunk_metas_t                     seal_meta;
-  buffer_mask_t                     writable;
-  logic                             tail_writable;
-  tail_meta_t                       meta_tail;
-  chunk_meta_t                      meta_current;
-  chunk_meta_t                      meta_following;
-  run_word_t                        run_word;
-  tail_word_t                       tail_word;
+  segment_t                           segment;
+  buffer_mask_t                       seal;
+  chunk_metas_t                       seal_meta;
+  buffer_mask_t                       writable;
+  logic                               tail_writable;
+  tail_meta_t                         meta_tail;
+  chunk_meta_t                        meta_current;
+  chunk_meta_t                        meta_following;
+  run_word_t                          run_word;
+  tail_word_t                         tail_word;
 
   // Map -128 to -127
   always_comb begin
@@ -149,6 +155,8 @@ module sx_llr_intake
   // Queue the job fields the splitter needs
   always_comb begin
     job_in.decode = job.decode;
+    job_in.last_beat = (job.job.desc.g == '0) ? '0 :
+        PACKET_BEAT_W'((job.job.desc.g - 1'b1) >> LANE_SEL_W);
     job_in.job.handle = job.job.handle;
     job_in.job.c = job.job.c;
     job_in.job.qm = job.job.desc.qm;
@@ -236,6 +244,7 @@ module sx_llr_intake
       SPLIT_IDLE:  start_next = 1'b1;
       SPLIT_RUN:   start_next = fire && job_done && head.last;
       SPLIT_PAD:   start_next = fire && job_done;
+      SPLIT_SKIP:  start_next = head_valid && head.last;
       SPLIT_DRAIN: start_next = head_valid && head.last;
       default:     start_next = 1'b0;
     endcase
@@ -247,27 +256,43 @@ module sx_llr_intake
     head_pop = 1'b0;
     if (state == SPLIT_RUN) begin
       head_pop = fire && (beat_used || job_done);
-    end else if (state == SPLIT_DRAIN) begin
+    end else if ((state == SPLIT_SKIP) || (state == SPLIT_DRAIN)) begin
       head_pop = head_valid;
     end
   end
 
-  // Flag short and long packets
-  assign short_event = (state == SPLIT_RUN) && fire && !job_done && beat_used && head.last;
-  assign long_event  = (state == SPLIT_RUN) && fire && job_done && !head.last;
+  // Flag short and long packets. A job that is not decoded counts its beats
+  // against max(1, ceil(G / 64)), since no code block length applies to it.
+  assign run_short   = (state == SPLIT_RUN) && fire && !job_done && beat_used && head.last;
+  assign run_long    = (state == SPLIT_RUN) && fire && job_done && !head.last;
+  assign skip_short  = (state == SPLIT_SKIP) && head_valid && head.last && (skip_left != '0);
+  assign skip_long   = (state == SPLIT_SKIP) && head_valid && !head.last && (skip_left == '0);
+  assign short_event = run_short || skip_short;
+  assign long_event  = run_long || skip_long;
 
   // Step through each packet
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= SPLIT_IDLE;
     end else if (job_head_pop) begin
-      state <= job_head.decode ? SPLIT_RUN : SPLIT_DRAIN;
+      state <= job_head.decode ? SPLIT_RUN : SPLIT_SKIP;
     end else if (start_next) begin
       state <= SPLIT_IDLE;
     end else if (long_event) begin
       state <= SPLIT_DRAIN;
-    end else if (short_event) begin
+    end else if (run_short) begin
       state <= SPLIT_PAD;
+    end
+  end
+
+  // Count down the beats of a packet that is skipped
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      skip_left <= '0;
+    end else if (job_head_pop) begin
+      skip_left <= job_head.last_beat;
+    end else if ((state == SPLIT_SKIP) && head_valid) begin
+      skip_left <= skip_left - 1'b1;
     end
   end
 

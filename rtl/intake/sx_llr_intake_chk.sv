@@ -23,7 +23,9 @@ module sx_llr_intake_chk
     input logic           tail_writable,
     input buffer_mask_t   writable,
     input logic           status_valid,
-    input job_errors_t    status_errors
+    input job_errors_t    status_errors,
+    input logic           skip_short,
+    input logic           skip_long
 );
 
   // No beat is taken in reset
@@ -82,6 +84,12 @@ module sx_llr_intake_chk
   c_long_packet :
   cover property (@(posedge clk) disable iff (!rst_n) status_valid && status_errors.length_long);
 
+  c_skipped_short_packet :
+  cover property (@(posedge clk) disable iff (!rst_n) skip_short);
+
+  c_skipped_long_packet :
+  cover property (@(posedge clk) disable iff (!rst_n) skip_long);
+
   c_segment_into_next_chunk :
   cover property (@(posedge clk) disable iff (!rst_n)
       segment_valid && segment.second && (segment.second_buffer != segment.first_buffer));
@@ -114,5 +122,7 @@ bind sx_llr_intake sx_llr_intake_chk u_sx_llr_intake_chk (
     .tail_writable(tail_writable),
     .writable     (writable),
     .status_valid (status.valid),
-    .status_errors(status.errors)
+    .status_errors(status.errors),
+    .skip_short   (skip_short),
+    .skip_long    (skip_long)
 );
