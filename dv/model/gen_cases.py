@@ -796,6 +796,26 @@ def suite_intake():
     return cases
 
 
+def suite_intake_boundary():
+    """Short BG1 jobs back to back for the intake rate at job boundaries.
+
+    Six new-data jobs of one code block at Zc 384 with E = 2 Ncb' and one
+    iteration, so the decoder never sets the pace and a job boundary falls
+    every 792 beats.
+    """
+    a = 8424
+    full = derive(Job(tbs=a, bg=1, g=1 << 20))
+    if (full.c, full.zc) != (1, 384):
+        raise RuntimeError(f"intake_boundary: A {a} gives C {full.c} and Zc {full.zc}")
+    g = 2 * full.ncb_eff
+    case = Case("new_data", SEED + 620)
+    for number in range(6):
+        index = case.add(number, a, bg=1, g=g, slot=number, max_iter=1, channel="clean",
+                         note="one code block, E = 2 Ncb', noise free")
+        case.intake.add(index)
+    return [case]
+
+
 def suite_abort():
     """All 32 handles in use at an abort, behind a retransmission with a long packet.
 
@@ -903,6 +923,7 @@ SUITES = {
     "limits": suite_limits,
     "iteration": suite_iteration,
     "intake": suite_intake,
+    "intake_boundary": suite_intake_boundary,
     "random": lambda: random_jobs.suite_random(Case),
     "random_long": lambda: random_jobs.suite_random_long(Case),
     "abort": suite_abort,
