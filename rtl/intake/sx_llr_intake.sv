@@ -15,7 +15,11 @@ module sx_llr_intake
 
   localparam logic [LLR_W-1:0] LLR_IN_MIN = 8'h80;
   localparam int JOB_FIFO_DEPTH = 2;
-  localparam int BEAT_FIFO_DEPTH = 2;
+
+  // The first runs of a stream wait up to six cycles for the row starts of
+  // their job's setup in rate recovery. Eight beats hold the stream's beats
+  // meanwhile, so that tready stays high.
+  localparam int BEAT_FIFO_DEPTH = 8;
 
   typedef status.event_e status_event_e;
 
