@@ -979,6 +979,27 @@ def suite_late_errors_cancel():
     return [case]
 
 
+def suite_late_errors_status():
+    """Length errors of rejected packets that end after their results leave.
+
+    Jobs 0 and 1 are rejected for QM with G 800 (13 beats). Job 0's packet
+    has 400 beats and job 1's 5, so both results can leave before their
+    packets end. A trailer may then lack the flag, but the status table
+    collects every error of a job and must show both after the run. Job 2
+    is a valid job behind them.
+    """
+    case = Case("rejected", SEED + 1027)
+    long_job = case.add_raw(Job(tbs=300, bg=2, g=800, qm=3, nl=1, slot=1, max_iter=4),
+                            "QM, a packet of 400 beats", beats=387)
+    case.expect(long_job, "carry the long-packet flag", lambda r: r.errors == 0x2)
+    short_job = case.add_raw(Job(tbs=300, bg=2, g=800, qm=3, nl=1, slot=2, max_iter=4),
+                             "QM, a packet of 5 beats", beats=-8)
+    case.expect(short_job, "carry the short-packet flag", lambda r: r.errors == 0x1)
+    case.add("v", 300, bg=2, g=1200, qm=2, nl=1, slot=3, channel="mild", max_iter=4,
+             note="valid, behind the rejected jobs")
+    return [case]
+
+
 def epoch_case(name, seed, slots):
     """Small BG2 jobs of one code block, one per entry of slots (slot, rv)."""
     case = Case(name, seed)
@@ -1029,6 +1050,18 @@ class PairCase(Case):
             meta.write("\n".join(lines) + "\n")
         return results
 
+
+def suite_epoch_enable_wait():
+    """Job 0 has a packet of 469 beats, and job 1 is queued behind it. The run
+    clears ENABLE once job 0 has started, so job 1 waits for ENABLE alone,
+    which counts as a job that could start, and epoch 0 stays open for it."""
+    case = Case("enable_wait", SEED + 1055)
+    case.config = Config(epoch_jobs=8)
+    case.add("long", 8000, bg=1, g=30000, qm=2, nl=1, slot=0, max_iter=4, channel="mild",
+             note="packet of 469 beats")
+    case.add("short", tbs_for(2, 36, 1, "many"), rate=0.5, qm=2, slot=1, channel="mild",
+             max_iter=4, note="waits for ENABLE alone")
+    return [case]
 
 # Iteration-time rows on active-row sets of three runs: base graph, A and the
 # G of rv 0, rv 2 and rv 3, all at Qm 2, Nl 1 and Zc 36
@@ -1087,9 +1120,11 @@ SUITES = {
     "enable_hold_abort": suite_enable_hold_abort,
     "late_errors": suite_late_errors,
     "late_errors_cancel": suite_late_errors_cancel,
+    "late_errors_status": suite_late_errors_status,
     "epoch_limit": suite_epoch_limit,
     "epoch_wait": suite_epoch_wait,
     "epoch_lowered": suite_epoch_lowered,
+    "epoch_enable_wait": suite_epoch_enable_wait,
     "iteration_runs": suite_iteration_runs,
 }
 

@@ -16,6 +16,7 @@ module sx_mac_model #(
   localparam int STATE_QUEUED = 1;
   localparam int ENABLE_POLL = 128;
   localparam int START_POLLS = 4000;
+  localparam int EARLY_MARGIN = 64;
   localparam int STATUS_POLLS = 64;
   localparam int HOLD_POLL = 32;
 
@@ -204,6 +205,16 @@ module sx_mac_model #(
   int lower_counts[int];
   bit cancel_errors;
   bit res_in_packet;
+  int pause_push;
+  int pause_hold;
+
+  // Length flags checked in the status table, and results that left before
+  // their packets were taken, whose trailers may lack a flag seen later
+  bit status_flags;
+  bit early_result[int];
+  int res_kind;
+  int res_handle;
+  longint unsigned trailer_at[JOBS];
 
   // Host faults for the negative runs: a wrong tag or inverted LLRs on job 0
   string break_name;
@@ -317,6 +328,7 @@ module sx_mac_model #(
     lower_first_epoch = -1;
     lower_counts.delete();
     res_in_packet = 0;
+    early_result.delete();
     u_llr.flush();
     u_res.flush();
   endfunction
@@ -565,6 +577,17 @@ module sx_mac_model #(
     expect_uncommitted = plusarg_int("expect_uncommitted", -1);
     expect_hold_abort = plusarg_int("expect_hold_abort", 0) != 0;
     cancel_errors = plusarg_int("cancel_errors", 0) != 0;
+    status_flags = plusarg_int("status_flags", 0) != 0;
+    pause_push = -1;
+    if ($value$plusargs("pause_after_start=%s", text)) begin
+      split_commas(text, fields);
+      if (fields.size() != 2)
+        note_error($sformatf("pause_after_start=%s: expected a push and a length", text));
+      else begin
+        pause_push = fields[0].atoi();
+        pause_hold = fields[1].atoi();
+      end
+    end
     wait_running.delete();
     if ($value$plusargs("wait_running=%s", text)) begin
       split_commas(text, fields);
@@ -723,6 +746,50 @@ module sx_mac_model #(
         now, lower_value, lower_push, lower_queued);
   endtask
 
+  // Clear CTRL.ENABLE once push pause_push has started, so that the jobs
+  // behind it wait for ENABLE alone, and set it again pause_hold cycles later
+  task automatic pause_loop();
+    logic [31:0] word;
+    int queued;
+    int waited;
+    if (pause_push < 0) return;
+    while (inst_job.size() <= pause_push || !ctrl_enable) @(posedge clk);
+    take_lock();
+    wait_started(pause_push);
+    u_apb.write_expect(REG_CTRL, 32'h0, 0);
+    ctrl_enable = 0;
+    queued = 0;
+    for (int i = pause_push + 1; i < inst_job.size(); i++) begin
+      u_apb.read_ok(REG_JOB_STATUS + 12'(32 * inst_handle[i]), word);
+      if (word[2:0] != 3'(STATE_QUEUED)) continue;
+      held_handle[inst_handle[i]] = 1;
+      queued++;
+    end
+    if (queued == 0)
+      note_error($sformatf(
+                 "setup not reached: no job queued behind push %0d when CTRL.ENABLE was cleared",
+                 pause_push
+                 ));
+    push_lock = 0;
+    $display("[%0d] CTRL.ENABLE cleared after push %0d started, %0d jobs queued behind it", now,
+             pause_push, queued);
+    waited = 0;
+    forever begin
+      take_lock();
+      check_held();
+      push_lock = 0;
+      if (waited >= pause_hold) break;
+      repeat (ENABLE_POLL) @(posedge clk);
+      waited += ENABLE_POLL;
+    end
+    take_lock();
+    u_apb.write_expect(REG_CTRL, 32'h1 << CTRL_ENABLE, 0);
+    ctrl_enable = 1;
+    foreach (held_handle[handle]) held_handle[handle] = 0;
+    push_lock = 0;
+    $display("[%0d] CTRL.ENABLE set again", now);
+  endtask
+
   // Epoch of a decoded result against the expectations
   function automatic void check_epoch(int inst);
     int epoch;
@@ -770,19 +837,24 @@ module sx_mac_model #(
                  ));
   endfunction
 
-  // No result of a held job leaves while ENABLE is clear
+  // No result of a held job leaves while ENABLE is clear. Note the cycle in
+  // which each result's trailer leaves.
   always @(posedge clk) begin
     if (!rst_n) res_in_packet <= 0;
     else if (res.tvalid && res.tready) begin
-      if (!res_in_packet && res.tdata[3:0] == 4'(KIND_RESULT) && !ctrl_enable
-          && held_handle[res.tdata[12:8]])
-        note_error($sformatf(
-                   "result of handle %0d (job %0d) sent while CTRL.ENABLE is clear",
-                   res.tdata[12:8],
-                   inst_job[inst_of_handle(
-                       int'(res.tdata[12:8])
-                   )]
-                   ));
+      if (!res_in_packet) begin
+        res_kind   = int'(res.tdata[3:0]);
+        res_handle = int'(res.tdata[12:8]);
+        if (res_kind == KIND_RESULT && !ctrl_enable && held_handle[res_handle])
+          note_error($sformatf(
+                     "result of handle %0d (job %0d) sent while CTRL.ENABLE is clear",
+                     res_handle,
+                     inst_job[inst_of_handle(
+                         res_handle
+                     )]
+                     ));
+      end
+      if (res.tlast && res_kind == KIND_RESULT) trailer_at[res_handle] = now;
       res_in_packet <= !res.tlast;
     end
   end
@@ -1066,6 +1138,16 @@ module sx_mac_model #(
       expected = exp_data[exp_first[job]+b];
       got = rx_data[first+b];
       mask = result_mask(b, exp_beats[job]);
+      if (b == exp_beats[job] - 1 && early_result.exists(inst)) begin
+        mask[9:8] = '0;
+        if ((got[9:8] & ~expected[9:8]) != '0)
+          note_error($sformatf(
+                     "job %0d trailer length flags 0x%h, expected at most 0x%h",
+                     job,
+                     got[9:8],
+                     expected[9:8]
+                     ));
+      end
       if ((expected & mask) != (got & mask)) begin
         note_error($sformatf(
                    "job %0d beat %0d expected %h got %h", job, b, expected & mask, got & mask));
@@ -1134,6 +1216,10 @@ module sx_mac_model #(
     end
 
     if (trailer[1:0] == 2'(OUTCOME_DECODED)) check_epoch(inst);
+    if (status_flags && (!packet_taken(
+            inst
+        ) || inst_llr_end[inst] + EARLY_MARGIN > trailer_at[inst_handle[inst]]))
+      early_result[inst] = 1;
     if (inst_cancel[inst] && cancel_errors
         && trailer[9:8] != exp_data[exp_first[job]+exp_beats[job]-1][9:8])
       note_error($sformatf(
@@ -1401,6 +1487,10 @@ module sx_mac_model #(
             lower_loop();
             forever @(posedge clk);
           end
+          begin
+            pause_loop();
+            forever @(posedge clk);
+          end
           while (!finished && !stop_request) @(posedge clk);
         join_any
         disable fork;
@@ -1450,6 +1540,16 @@ module sx_mac_model #(
           && word[0][17:16] != exp_data[exp_first[job]+exp_beats[job]-1][9:8])
         note_error($sformatf(
                    "status of handle %0d (cancelled job %0d) has errors 0x%h, expected length flags 0x%h of its packet",
+                   inst_handle[inst],
+                   job,
+                   word[0][21:16],
+                   exp_data[exp_first[job]+exp_beats[job]-1][9:8]
+                   ));
+      if (inst_state[inst] == RELEASED && status_flags
+          && (word[0][17:16] & exp_data[exp_first[job]+exp_beats[job]-1][9:8])
+          != exp_data[exp_first[job]+exp_beats[job]-1][9:8])
+        note_error($sformatf(
+                   "status of handle %0d (job %0d) has errors 0x%h after the run, expected length flags 0x%h of its packet",
                    inst_handle[inst],
                    job,
                    word[0][21:16],
