@@ -915,6 +915,7 @@ def suite_enable_hold():
     rejected = [
         ("reject_qm", Job(tbs=300, bg=2, g=1200, qm=3, nl=1, slot=2), "QM"),
         ("reject_nl", Job(tbs=300, bg=2, g=1200, qm=2, nl=0, slot=2), "NL"),
+        ("reject_g_multiple", Job(tbs=300, bg=2, g=1201, qm=2, nl=1, slot=2), "G_MULTIPLE"),
         ("reject_tbs", Job(tbs=0, bg=2, g=1200, qm=2, nl=1, slot=2), "TBS_RANGE"),
         ("reject_g_short", Job(tbs=300, bg=2, g=0, qm=2, nl=1, slot=2), "G_SHORT"),
     ]
