@@ -938,6 +938,38 @@ def suite_enable_hold_abort():
     return [case]
 
 
+class ArrayFailedCase(Case):
+    """A case in which the array fails before any job starts."""
+
+    def run(self):
+        from sxmodel.block import ERR_ARRAY_FAILED, OUTCOME_ARRAY_FAILED
+
+        results = super().run()
+        for result in results:
+            result.outcome = OUTCOME_ARRAY_FAILED
+            result.errors |= ERR_ARRAY_FAILED
+            result.cb_ok = []
+            result.iterations = []
+            result.syndrome_ok = []
+            result.tb_ok = False
+            result.payload = None
+        return results
+
+
+def suite_enable_hold_failed():
+    """Jobs that the failed array completes, held while CTRL.ENABLE is clear.
+
+    Three jobs are pushed with ENABLE clear and the run requests sweeps while
+    it holds them, so that forced faults on three groups fail the array with
+    no job started. Every job then completes with outcome 3, but only once
+    ENABLE is set.
+    """
+    case = ArrayFailedCase("array_failed", SEED + 1015)
+    a = tbs_for(2, 36, 1, "many")
+    for number in range(3):
+        case.add(number, a, rate=0.5, qm=2, slot=number, channel="mild", max_iter=4)
+    return [case]
+
 def suite_late_errors():
     """Length errors of rejected packets taken long before their results leave.
 
@@ -1119,6 +1151,7 @@ SUITES = {
     "abort_twice": suite_abort_twice,
     "enable_hold": suite_enable_hold,
     "enable_hold_abort": suite_enable_hold_abort,
+    "enable_hold_failed": suite_enable_hold_failed,
     "late_errors": suite_late_errors,
     "late_errors_cancel": suite_late_errors_cancel,
     "late_errors_status": suite_late_errors_status,

@@ -192,6 +192,8 @@ module sx_mac_model #(
   int enable_clear_at;
   int enable_set_at;
   int enable_hold;
+  int hold_sweep_every;
+  int expect_hold_mode;
   int expect_uncommitted;
   bit expect_hold_abort;
   bit held_handle[JOBS];
@@ -575,6 +577,8 @@ module sx_mac_model #(
     if (enable_clear_at >= 0 && enable_set_at < 0)
       note_error("enable_clear_at given without enable_set_at");
     expect_uncommitted = plusarg_int("expect_uncommitted", -1);
+    hold_sweep_every = plusarg_int("hold_sweep_every", 0);
+    expect_hold_mode = plusarg_int("expect_hold_mode", -1);
     expect_hold_abort = plusarg_int("expect_hold_abort", 0) != 0;
     cancel_errors = plusarg_int("cancel_errors", 0) != 0;
     status_flags = plusarg_int("status_flags", 0) != 0;
@@ -694,6 +698,12 @@ module sx_mac_model #(
             enable_set_at - 1
         );
       check_held();
+
+      // Request sweeps while held, so that a forced fault can fail them
+      if (hold_sweep_every > 0 && waited % hold_sweep_every == 0 && waited < enable_hold) begin
+        u_apb.write_expect(REG_CTRL, 32'h1 << CTRL_SWEEP_NOW, 0);
+        $display("[%0d] CTRL.SWEEP_NOW written with CTRL.ENABLE clear", now);
+      end
       push_lock = 0;
       if (waited >= enable_hold) break;
       repeat (ENABLE_POLL) @(posedge clk);
@@ -709,6 +719,12 @@ module sx_mac_model #(
                  ));
     if (expect_hold_abort && aborts == 0)
       note_error("setup not reached: no abort message while CTRL.ENABLE was clear");
+    if (expect_hold_mode >= 0 && int'(status[9:8]) != expect_hold_mode)
+      note_error($sformatf(
+                 "setup not reached: STATUS.MODE %0d before CTRL.ENABLE is set, expected %0d",
+                 status[9:8],
+                 expect_hold_mode
+                 ));
     u_apb.write_expect(REG_CTRL, 32'h1 << CTRL_ENABLE, 0);
     ctrl_enable = 1;
     foreach (held_handle[handle]) held_handle[handle] = 0;
