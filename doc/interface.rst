@@ -660,7 +660,7 @@ Each job's G LLRs arrive as one packet on ``s_llr``, in job order, LLR i in
 bits [8 (i mod 64) + 7 : 8 (i mod 64)] of beat floor(i / 64). The last beat
 carries ceil(G / 64) x 64 - G unused LLRs that are ignored. A packet holds max(1, ceil(G / 64)) beats. Rejected and cancelled jobs
 still consume their packet. A packet that ends early leaves its
-missing LLRs at zero and sets the short-packet flag. Beats beyond ceil(G / 64)
+missing LLRs at zero and sets the short-packet flag. Beats beyond max(1, ceil(G / 64))
 are dropped up to ``tlast`` and set the long-packet flag.
 
 Epochs, commit and abort
