@@ -340,7 +340,7 @@ testbench must retry a push refused because the queue is full.
      - The LLR packets of every job in job order, one line per 512-bit beat
        as ``<tlast> <128 hex digits>``, beat bit 511 first, so LLR 0 of the
        beat is the last two digits. Short and long packets have fewer or
-       more beats than ceil(G / 64).
+       more beats than max(1, ceil(G / 64)).
    * - ``expected.hex``
      - The result packets that the MAC finally keeps, in job order, one line
        per 256-bit beat as ``<tlast> <64 hex digits>``, bit 255 first. The
