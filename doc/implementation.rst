@@ -1792,8 +1792,8 @@ time with ``PNR_CORES=3``. They and the layer-order ROM's run used the SDC of
 dc4e149, which counted the minimum input delay from the reference register
 and the maximum input delay and the output delays from the ideal clock edge.
 Every other run used the SDC of 59ba27d, which counted every port delay from
-the ideal clock edge. No layout has run with the current SDC (see
-Constraints). A row with "after synthesis" gives the cell count of the flow's
+the ideal clock edge. The soft-buffer DMA part's fourth attempt is the only
+run with the current SDC (see Constraints). A row with "after synthesis" gives the cell count of the flow's
 synthesis (macros included), and a slack "after global routing" is that of
 the flow's global-route report, on estimated parasitics.
 
@@ -2334,9 +2334,21 @@ enable of a slot macro, and by up to 4.2 ps from bits of ``r_data`` to the
 write data of a macro. These registers drive the macro pins through about
 2 ps of wire, and the macro clock pins sit 11 to 22 ps later in the clock
 tree than the registers, against a macro hold time of 50 ps. The run took
-64 minutes at a peak of 14.2 GB, in detailed routing. A fourth attempt,
-with a hold margin of 30 ps in repair (``HOLD_SLACK_MARGIN``), is prepared
-in the part's block of ``syn/config.mk`` and has not been run.
+64 minutes at a peak of 14.2 GB, in detailed routing.
+
+The fourth attempt (``make pnr PNR_UNIT=sx_sb_dma_part PNR_CORES=5``, resumed
+once with ``make pnr-resume PNR_CORES=4`` after the kernel's out-of-memory
+handler stopped its detailed routing) ran on the RTL of eda011e, whose DMA
+is that of the third attempt, with the current SDC and a hold margin of
+30 ps in repair (``HOLD_SLACK_MARGIN``). It routes every net with no router
+DRC violation and passes: setup holds by 265.6 ps at WC and 443.9 ps at BC,
+on the port-to-port path from ``rst_n`` to ``ctx_wr_err_valid``, and hold
+by 80.7 ps at WC and 18.6 ps at BC, from a row's registered read address
+(``rd_addr_q``) to a slot macro. After clock tree synthesis the input
+delays start from the reference register's clock pin at about 446 ps at WC.
+The part has 22,281 cells (2,873 µm²) and its 24 macros 6,742 µm². The two
+runs took 170.8 minutes with a peak of 18.25 GB, most of it in detailed
+routing beside the test runs of ``.ci/run``.
 
 The result writer part (``sx_out_dma_part``) is prepared in the same way. In
 its floorplan the macro placer set the macros of its beat buffer along three
@@ -2943,11 +2955,9 @@ These checks of the layout were not run or have no result:
   intake part, the lookaside front part and the LLR reader part, and the
   node-processor group part at its third attempt. The store group part,
   the result writer part and the row walk part pass with the SDC of
-  dc4e149. The store bank part has not finished, and
-  the soft-buffer DMA part routes in its third attempt but fails hold at BC
-  by 6.6 ps (see Layout above). Its fourth attempt, with a 30 ps hold
-  margin, has not been run.
-- No layout has run with the current SDC. The store group, result writer,
+  dc4e149, and the soft-buffer DMA part at its fourth attempt with the
+  current SDC. The store bank part has not finished.
+- Only the soft-buffer DMA part has run with the current SDC. The store group, result writer,
   gather and row walk parts passed with the SDC of dc4e149, whose maximum
   input delay and output delays were counted from the ideal clock edge, and
   every other passing layout with the SDC of 59ba27d, whose port delays were

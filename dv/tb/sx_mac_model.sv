@@ -1303,7 +1303,7 @@ module sx_mac_model #(
     end
     unresolved = kept;
 
-    // A job rejected at its start may be the only job of its epoch
+    // Every committed epoch carried a result
     if (!found && !seen_epochs.exists(epoch))
       note_error($sformatf("commit of epoch %0d, which no result carried", epoch));
     commits++;

@@ -46,8 +46,10 @@ top-level runs (`make test-top`, part of `make test`), every functional case
 passes: the smoke, base graph 1 and 2, HARQ error, review,
 coverage, iteration-limit and full-range random suites, reset in
 mid-traffic, and seven negative runs whose testbench faults each fire their
-check. The four intake-rate target lines that miss are listed below and in
-`dv/known_issues.txt`.
+check, and the cases of jobs held while CTRL.ENABLE is clear, length errors
+of packets of jobs that are not decoded, and the closing of epochs. The four
+intake-rate target lines and the four iteration-time lines of three-run sets
+that miss are listed below and in `dv/known_issues.txt`.
 
 The lookaside top lints and elaborates clean and decodes jobs through its
 descriptor and completion rings with the real core. Its top-level
@@ -94,8 +96,10 @@ Working and tested (`make test` unless noted):
   cancelled or rejected job whose packet still streams in fails with
   PSLVERR, at the unit and on both tops), the
   TS 38.212 parameter calculator against a Python reference, validation,
-  dispatch, the status table with its code-block bitmap in RAM, the start
-  pending signal to the epoch manager, and the interrupt;
+  dispatch (jobs leave the queue, to start or to complete without decoding,
+  only while CTRL.ENABLE is set, at the unit and on both tops), the status
+  table with its code-block bitmap in RAM, the start pending and start
+  refused signals to the epoch manager, and the interrupt;
 - LLR intake and rate recovery (`test-raterec`): framing, the code-block split
   with unequal E, de-interleaving for every Qm, filler skip, wrap at a
   truncated Ncb, saturating accumulation in the specified order, compared with
@@ -104,7 +108,11 @@ Working and tested (`make test` unless noted):
   block fills the other intake buffer, and a beat that ends one code block and
   starts the next is written in one cycle. A code block of exactly one run
   followed by a code block with only a partial chunk, which deadlocked the
-  two, is a directed case (`single_run_then_tail`);
+  two, is a directed case (`single_run_then_tail`). The packet of a rejected,
+  cancelled or array-failed job is counted against its length like any
+  other and sets the short- and long-packet flags (`undecoded_length`, and
+  `late_errors`, `late_errors_cancel` and `late_errors_status` in
+  `make test-top`);
 - HARQ combiner, context table and soft-buffer DMA (`test-harq`): the combine
   pass, 16 outstanding reads with out-of-order return, 24 reserved slots, the
   ping-pong halves, commit and abort, SLVERR on reads and writes, a job
@@ -120,7 +128,11 @@ Working and tested (`make test` unless noted):
   last allowed iteration, and every active-row set of the iteration grid
   (`test-seq-grid`);
 - online test and repair (`test-online`) against behavioural models of its
-  neighbours, and at the top level with stuck-at faults forced by the
+  neighbours, with the epoch closing at EPOCH_JOBS, at the limit of four
+  uncommitted epochs, behind a head job that waits for an older epoch and
+  after EPOCH_JOBS is lowered (also at the top level of both tops:
+  `epoch_limit`, `epoch_wait`, `epoch_lowered` and `epoch_enable_wait` in
+  `make test-top`, `epoch_close` in `make test-lookaside-top`), and at the top level with stuck-at faults forced by the
   testbench (`test-faults`): a failed group mapped onto the spare, half width
   at Zc above and below 192, the array-failed state, failures during a
   retransmission, the order of aborted and cancelled results, stuck shifter
@@ -245,6 +257,23 @@ count, chosen by its first gap (see `doc/tables.rst`). The schedule report
 (`doc/schedule_report.txt`) gives each set's lower bound over every layer
 order beside its figure.
 
+Outside the grid the target is missed on many sets. The schedule report
+enumerates every active-row set that rv sequences reach (rv 0 new data
+followed by transmissions of any rv with any E, full and limited buffer) and
+evaluates it in the schedule model: 11,269 of 27,389 sets on BG1 and 26,023
+of 28,775 on BG2 miss, by up to 42.7 and 85.1 cycles (`make schedule`,
+`doc/schedule_report.txt`). Four three-run sets of rv 0, 2 and 3 at Zc 36
+run on the RTL in `make test-seq-grid` and at the top level in `make
+test-top` (suite `iteration_runs`, measured from DECODE_CYCLES at MAX_ITER 1
+and 4), and all four miss (see the known issues):
+
+| Base graph, A | Active rows | Circulants | Cycles an iteration | Target |
+|---|---|---|---|---|
+| BG1, 776 | 0-5, 13-16, 36-39 | 132 | 170.0 | 161.2 |
+| BG1, 776 | 0-3, 13-18, 36-38 | 128 | 171.0 | 156.8 |
+| BG2, 272 | 0-4, 17-20, 35-39 | 76 | 108.0 | 99.6 |
+| BG2, 272 | 0-4, 17-20, 35-37 | 68 | 101.0 | 90.8 |
+
 Decoder overhead per code block outside its iterations (`make test-seq`): 22
 cycles from taking a loaded bank to the first read, 1 cycle from the syndrome
 decision to the readout request, and a read-only pass of E + 7 cycles for E
@@ -256,17 +285,26 @@ only:
 
 | Path | No write backpressure | 20 % write backpressure |
 |---|---|---|
-| top level, new data, E = 2 Ncb' (`make test-top`, suite `intake`) | 63.95 | 63.95 |
-| top level, rv 2 retransmissions, E = 2 Ncb' (`make test-top`) | 63.98 | 63.98 |
+| top level, six new-data jobs of one code block, G = E = 2 Ncb' = 50,688 (`make test-top`, suite `intake_boundary`) | not run | 64.00 |
+| top level, new data, E = 2 Ncb', G = 151,048 (`make test-top`, suite `intake`) | 63.98 | 63.98 |
+| top level, rv 2 retransmissions, E = 2 Ncb', G = 151,048 (`make test-top`) | 63.98 | 63.98 |
 | lookaside, new data, at the core's LLR input, host reads after 200 cycles (`make test-lookaside-top`) | 63.92 | 63.94 |
 | lookaside, rv 2 retransmissions (`make test-lookaside-top`) | 63.98 | 63.98 |
 | intake and rate recovery, Qm 4 and 6 streams (`make test-raterec`) | 64.00 | not applicable |
-| intake and rate recovery, Qm 1 and 2 streams (`make test-raterec`) | 63.96 and 63.71 | not applicable |
+| intake and rate recovery, Qm 1 and 2 streams (`make test-raterec`) | 64.00 and 63.82 | not applicable |
 | combiner, new data, E = Ncb (`make test-harq`) | 63.72 | 51.89 |
 | combiner, retransmission, E = Ncb (`make test-harq`) | 60.67 | 49.66 |
 
 The inline top-level streams time six jobs, 906,288 LLRs, of low-rate code
 blocks with E = 2 Ncb', for which the decode loop is not the bottleneck. The
+block takes one beat a cycle there (14,166 beats in 14,166 cycles), but G is
+not a multiple of 64, so the last beat of each packet carries 56 unused
+lanes and the stream itself holds 63.98 LLRs a beat. The `intake_boundary`
+case, whose G is a multiple of 64, times six one-code-block jobs with
+MAX_ITER 1 from the first beat's handshake to the last and reaches 64.00
+(4,752 cycles for 304,128 LLRs), so no cycle is lost at a job boundary. An
+eight-beat FIFO ahead of the intake's splitter holds the stream while the
+first runs of a job wait for the row starts of the job setup. The
 first transmissions ahead of the timed retransmissions have the same E, and
 that case runs all its jobs in one epoch. The lookaside streams run the same
 cases with the LLRs read from host memory after 200 cycles, every job
@@ -323,8 +361,10 @@ Synthesis estimate at the slow corner before placement, 3,000 ps clock
 core is synthesized hierarchically: each unique module is mapped once (the
 400 lanes are one `sx_np_lane`) and OpenSTA times the stitched netlist, so
 paths that cross unit boundaries are timed too. Both tops were synthesized
-on 1ad0e25, whose RTL is the RTL of this README, and earlier on 9e349be and
-fa0d56a. Every run meets the clock with no failing endpoint, and no net of
+on 1ad0e25, and earlier on 9e349be and fa0d56a. The RTL of this README adds
+to 1ad0e25 the ENABLE term of the dispatch, the closing terms of the epoch
+manager, the length count of the intake for jobs that are not decoded and the
+intake's eight-beat FIFO, and neither top has been synthesized on it. Every run meets the clock with no failing endpoint, and no net of
 either top drives more than eight macro input pins (`macro_fanout.rpt`):
 
 | Top, commit | Cells | Flops | Macros | Area (µm²) | Worst slack (ps) | Register to register (ps) | Make target, run time |
@@ -410,13 +450,18 @@ corners, 3,000 ps). A unit of more than about 40,000 cells is laid out
 through its repeated part, a part that holds some of its own sub-modules, or
 a reduced instance through a parameter of the shipped RTL, each described in
 `doc/implementation.rst`. The lookaside parts run with
-`RTL_F=rtl/sx_ldpc_lookaside.f`. The minimum input delay of
-`syn/constraint.sdc` is counted from the clock pin of a register of the
-design, so that it carries the insertion delay of the design's own clock
-tree, as the register that drives the port in the product would. Every
-layout before the store group part ran with the earlier SDC of 59ba27d,
-whose minimum input delay was counted from the ideal clock edge. The maximum
-delays and the port budgets are the same in both.
+`RTL_F=rtl/sx_ldpc_lookaside.f`. Every port delay of `syn/constraint.sdc`,
+maximum and minimum, input and output, is counted from the clock pin of a
+register of the design, so that after clock tree synthesis it carries the
+insertion delay of the design's own tree, as the register on the far side of
+the port would, and a path from a port to a register has exactly its
+1,800 ps. Rows marked "current SDC" ran with it. The store group, result
+writer, gather, row walk and layer-order ROM runs used the SDC of dc4e149,
+which counted the minimum input delay that way but the maximum input delay
+and the output delays from the ideal clock edge, so their input setup checks
+allowed 1,800 ps plus the insertion delay. Every other row used the SDC of
+59ba27d, which counted every port delay from the ideal clock edge. Those rows
+have not been laid out again with the current SDC.
 
 | Unit or part | Stands for | Cells | Macros | Area, cells / macros (µm²) | Setup WC / BC (ps) | Hold WC / BC (ps) | Router DRC | Run time, peak memory | Result |
 |---|---|---|---|---|---|---|---|---|---|
@@ -439,7 +484,7 @@ delays and the port budgets are the same in both.
 | `sx_harq_stage_part` | the column staging of `sx_harq_combiner`, one bit plane, with the pass's staging queue | 21,522 | 0 | 2,729 / 0 | 292.4 / 459.1 | 45.1 / 50.9 | 0 | 61 min, 6.7 GB | passes |
 | `sx_harq_ctx_part` | the context table of `sx_harq_combiner`, the lower 128 of its 256 slots | 17,703 | 6 | 2,235 / not recorded | 33.5 / 317.9 | 35.2 / 13.8 | 0 | 50 min, 6.8 GB | passes |
 | `sx_harq_pass_part` | the combine pass of `sx_harq_combiner`, 16 of its 64 LLR lanes | 14,624 | 0 | 1,993 / 0 | 42.6 / 336.7 | 23.2 / 31.0 | 0 | 30 min, 5.4 GB | passes (RTL before the stored beat came straight from the slot RAM) |
-| `sx_sb_dma_part` | the whole soft-buffer DMA of `sx_harq_combiner` | 21,463 | 24 | 2,805 / 6,742 | 289.7 / 456.3 | 44.4 / -6.6 | 0 | 64 min, 14.2 GB | fails hold at BC by 6.6 ps, from a row's read-enable register to a slot macro (third attempt, macros placed by hand, RTL of 1afcf41); a fourth with a 30 ps hold margin is prepared, not run |
+| `sx_sb_dma_part` | the whole soft-buffer DMA of `sx_harq_combiner` | 22,281 | 24 | 2,873 / 6,742 | 265.6 / 443.9 | 80.7 / 18.6 | 0 | 170.8 min over two runs, 18.25 GB | passes (fourth attempt, current SDC, 30 ps hold margin, macros placed by hand, RTL of eda011e; detailed routing resumed once after an out-of-memory kill) |
 | `sx_lookaside_front_part` | `sx_front_ring_regs`, `sx_front_ring` and `sx_host_arbiter` of the lookaside top | 13,708 | 0 | 1,921 / 0 | 16.2 / 323.1 | 38.3 / 48.3 | 0 | 35 min, 5.5 GB | passes (second attempt, 30 % utilization, 50 ps repair margin) |
 | `sx_intake_dma_part` | `sx_intake_dma` with a job queue of 8 | 20,345 | 16 | 2,452 / 4,494 | 442.0 / 529.2 | 48.5 / 8.4 | 0 | 61 min, 8.9 GB | passes (second attempt, hold-buffer limit raised to 50 %) |
 | `sx_out_dma_part` | `sx_out_dma` with 4 queued jobs, completion slots and bursts | 24,849 | 8 | 3,501 / 2,247 | 220.6 / 428.8 | 62.5 / 0.3 | 0 | 108.3 min over two runs (about 23 min of it paused), 9.52 GB | passes (macros placed by hand, RTL of 6d023b3; detailed routing resumed after an out-of-memory kill) |
@@ -448,10 +493,10 @@ delays and the port budgets are the same in both.
 
 Rows without a note ran on 50d1201 or later, the lane, intake,
 calculator, accumulation, combiner and lookaside rows on fa0d56a with the
-accumulation's parameter. A row that names a commit ran on its RTL. No
-part has been laid out on the RTL of this README, which adds to those
-commits the registered RAM enables and addresses of the rate recovery, the
-combiner and the array (the soft-buffer DMA row has the combiner's change).
+accumulation's parameter. A row that names a commit ran on its RTL. The
+soft-buffer DMA row ran on eda011e, whose soft-buffer DMA is that of this
+README. The units changed since (dispatch, epoch manager and intake) have no
+layout on their present RTL.
 Cells "after synthesis" are those of the flow's own synthesis (`make
 pnr-step PNR_UNIT=<part>`), macros included. The area is that of the cells
 themselves, without fill, decap and tap cells, and that of the macros. A
@@ -469,7 +514,8 @@ Paths between parts are not timed by a layout.
 Gate-level simulation (`make gls`, outside CI, hierarchical netlists of the
 full core with behavioural models of the two RAM macros): a BG1 and a BG2
 case at Zc 36, two jobs each, decode on the netlist of 1ad0e25 (1,678,710
-cells, the RTL of this README) through the top-level testbench and match
+cells, before this README's changes to the dispatch, the epoch manager and
+the intake) through the top-level testbench and match
 the model (`make gls-decode`, 18 s and 16 s), as they did on the netlists of
 fa0d56a and 9e349be. Verilator builds the netlist as 13 blocks, each
 verilated and compiled on its own (`dv/gls/split_blocks.py`, 820 s for the
@@ -487,8 +533,8 @@ Coverage and proofs (in CI):
 
 | Quantity | Measured | Target | Make target |
 |---|---|---|---|
-| lines of the shipped RTL | 98.6 % (5,376 of 5,452) | 90 % | `make coverage` |
-| branches of the shipped RTL | 98.3 % (19,776 of 20,113) | 90 % | `make coverage` |
+| lines of the shipped RTL | 98.8 % (5,400 of 5,464) | 90 % | `make coverage` |
+| branches of the shipped RTL | 98.4 % (19,816 of 20,143) | 90 % | `make coverage` |
 | cover points of the test plan hit | 67 of 67 | every point | `make coverage` |
 | proofs | 20 of 20 pass: 5 unbounded (k-induction), 4 FIFO depths (PDR), 11 bounded (the shifter at 7 cycles, the output order at 11, the epoch commit at 16, the rate-recovery count at 29 and 36 for two listed jobs with free handshakes, the rate-recovery sums and counts at 28 to 37 for five listed jobs and the count at 57 for a sixth, every offer taken at once); rate recovery outside the listed jobs is simulated, not proved | every property of the test plan | `make formal`, 338 s in the CI run below; 600 s with two proofs at a time on a machine at a load average of about 28 |
 | mutants | 30 rows: 26 killed, 2 proved equivalent (rows 19 and 30), 2 waived (rows 28 and 31) | 30, at most two waivers | `make test` (`test-mutants`) |
@@ -540,18 +586,17 @@ available, and builds the inline top-level testbench once for `test-top` and
 `make test-slow` (empty, so every target runs in CI). Every Verilator build
 compiles through ccache with its cache in `build/ccache`, so the mutant
 copies reuse the objects of the source tree: a cold `make test-np test-store`
-took 42.8 s and a warm one 21.9 s. `.ci/run` on a clean clone of 6786fd9, whose RTL is the RTL of this
-README, took 39.6 minutes on the eight cores of this machine (`make -j3
-lint elab test` 2,034 s, `make coverage` 5 s, `make formal` 338 s), with
-two layouts beside it for most of the run, and passed: 1,056 lines pass and
-the 14 failing lines are all listed known issues. Later commits change
-documents and the text of listed known issues only. target lines. A clean clone of 50d1201 under
-`taskset -c 0,1` with `TEST_JOBS=2` took 48.3 minutes (`make -j3 lint elab
-test` 2,716 s, `make coverage` 6 s, `make formal` 174 s) against the
-120-minute limit of CI, and passed, with layouts and builds loading the
-other six cores (load average about 25); the two-core run was not repeated
-on the final RTL, whose `make formal` has three more proofs (109 s of one
-core).
+took 42.8 s and a warm one 21.9 s. `.ci/run` on a clean clone of 35b1781, whose RTL is the RTL of this
+README, with an empty HOME, took 51.8 minutes on the eight cores of this
+machine (`make -j3 lint elab test` 2,620 s, `make coverage` 11 s, `make
+formal` 476 s), with a layout beside it for the whole run, and passed: 1,091
+lines pass and the 21 failing lines are all listed known issues. Later
+commits change documents and the text of listed known issues only. A clean
+clone of 50d1201 under `taskset -c 0,1` with `TEST_JOBS=2` took 48.3 minutes
+(`make -j3 lint elab test` 2,716 s, `make coverage` 6 s, `make formal`
+174 s) against the 120-minute limit of CI; the two-core run has not been
+repeated on the present RTL, whose `make test` has more top-level cases and
+a longer `test-tables`, and whose `make formal` has three more proofs.
 
 Outside CI: `make test-top-long` (longer random runs and the largest
 transport blocks), `make test-lookaside-top-long`, `make schedule` (the
@@ -572,25 +617,31 @@ summary:
   322 beats do not sensitize, slice level, merge and stage logic that levels
   4 to 8 reach only through the leg sub-tests, and the group-used and zero
   selects, which the recorded grant cannot change.
-- Layer orders were searched only against the active-row sets of the
-  grid. Of the sets of two runs (rows 0 to a and b to c) that no rv of the
-  grid produces, 3,255 of 12,341 on BG1 and 7,442 of 9,139 on BG2 miss the
-  iteration target in the schedule model, by up to 43.1 and 87.4 cycles
-  (`doc/schedule_report.txt`).
+- Iteration time misses its target on many active-row sets outside the
+  grid, after two attempts to meet it with more gapped orders. Of the sets
+  that rv sequences reach, 11,269 of 27,389 on BG1 and 26,023 of 28,775 on
+  BG2 miss in the schedule model with the committed orders, by up to 42.7
+  and 85.1 cycles (`make schedule`, `doc/schedule_report.txt`). Sets of
+  three runs miss on 9,826 of 21,113 (BG1) and 20,995 of 22,376 (BG2), and
+  the four three-run cases of `make test-seq-grid` and `make test-top` take
+  170, 171, 108 and 101 cycles an iteration against 161.2, 156.8, 99.6 and
+  90.8. Orders keyed by the first and second gap left 10,215 and 22,904 sets
+  missing with a ROM of 273,321 bits, and a search on a few row counts fixed
+  about 20 sets an added order, so the committed orders, searched against
+  the 156 grid sets, stay.
 - The readout of a finished code block does not overlap the next code
   block's decode. After a zero syndrome the decoder waits for the CRC
   answer, because a failing CRC continues the same code block, so each code
   block pays its start-up (22 cycles) and its readout in series.
-- Intake rate misses 64 LLRs a clock at the top level, after three attempts:
-  63.95 on new data and 63.98 on retransmissions (`make test-top`). The
-  unit bench of rate recovery reaches 64.00 on two of its four streams; the
-  Qm 1 and Qm 2 streams lose cycles to the first runs waiting for the job
-  setup and to code blocks waiting for an intake buffer. The combiner
-  (`make test-harq`) reaches 63.72 on new data, and its retransmission
-  figure depends on the return order of the first 16 reads (59.81 to 63.72
-  over four seeds). The rate recovery that takes these cases without a lost
-  cycle has 162,678 cells where the earlier one had 77,857
-  (`make synth UNITS=sx_rate_recovery`).
+- Intake rate at the top level is 64.00 LLRs a clock on jobs whose G is a
+  multiple of 64 (`intake_boundary` in `make test-top`). The `intake` cases
+  of `make test-top` reach 63.98, one beat a cycle, because each packet's
+  last beat carries 56 unused lanes, and their target lines stay listed. The
+  Qm 2 stream of the rate-recovery bench reaches 63.82, because its code
+  blocks wait for intake buffers that the bench's combiner model releases
+  late. The combiner (`make test-harq`) reaches 63.72 on new data, and its
+  retransmission figure depends on the return order of the first 16 reads
+  (59.81 to 63.72 over four seeds).
 - With CTRL.ENABLE set before a stream's descriptors are written, the
   lookaside block reads eight descriptors ahead and then one at a time at
   the host read latency, so the core closes the epoch after nine of the
@@ -620,26 +671,32 @@ summary:
   RTL passed. The line now widens the bit through a concatenation. The rest
   of the RTL was searched only for casts of a one-bit select, and the
   gate-level decode is the check that would find another such difference.
-- Layout (`make pnr`): eighteen runs pass with the earlier SDC of 59ba27d,
-  and four with the current SDC. The node-processor group part passes at its third attempt, run
-  first with no other layout or full-core synthesis beside it. The store bank part was stopped twice in
-  detailed placement (its macros spread over the die), and the soft-buffer
-  DMA part twice in clock tree synthesis. The store is now laid out
-  through one macro group with its scatter, which passes at its second
-  attempt with a 30 ps hold margin and the current SDC. The soft-buffer
-  DMA part, with its macros placed by hand and the current SDC, routes
-  cleanly in its third attempt and fails hold at BC by 6.6 ps into a slot
-  macro. The gather of the output unit and the result writer part, each
-  resumed once after the kernel's out-of-memory handler stopped its
-  detailed routing, pass, and so does the row walk part of the rate
-  recovery. The
+- Layout (`make pnr`): eighteen runs pass with the SDC of 59ba27d, four
+  with the SDC of dc4e149, and one, the soft-buffer DMA part at its fourth
+  attempt, with the current SDC, whose port delays all carry the clock
+  tree's insertion delay. The other parts have not been laid out again with
+  it, so their port-path slacks under it are not measured: the runs with the
+  SDC of dc4e149 allowed an input setup path 1,800 ps plus the insertion
+  delay. Neither the online test unit, whose epoch manager changed, nor the
+  intake part, whose intake now counts the packets of jobs that are not
+  decoded and has an eight-beat FIFO, has been laid out on the present RTL.
+  A layout of the online test unit was started and stopped in detailed
+  routing to leave memory for the DMA part. The node-processor group part
+  passes at its third attempt, run first with no other layout or full-core
+  synthesis beside it. The store bank part was stopped twice in detailed
+  placement (its macros spread over the die). The store is laid out through
+  one macro group with its scatter, which passes at its second attempt with
+  a 30 ps hold margin. The gather of the output unit and the result writer
+  part pass, and so does the row walk part of the rate recovery. The
   accumulation at 16 lanes a word is prepared but has no layout, and the
   layer-order ROM's first attempt was stopped in detailed routing with
-  28,749 violations after its first router iteration. At BC the flow warns that three arcs of
-  the fast library are missing from the slow one.
+  28,749 violations after its first router iteration. At BC the flow warns
+  that three arcs of the fast library are missing from the slow one.
 - Gate-level simulation (`make gls`): the decode and the reset-from-X
-  check pass on the netlist of 1ad0e25, the RTL of this README. The runs
-  are zero-delay and check the netlist at its ports only.
+  check pass on the netlist of 1ad0e25, which lacks this README's changes to
+  the dispatch, the epoch manager and the intake. They have not been run on
+  the present RTL. The runs are zero-delay and check the netlist at its
+  ports only.
 - Formal (`make formal`): the rate-recovery invariant is proved for listed
   jobs plus simulated exhaustively at small Zc, not proved for every job.
   The saturated sum at every position and the count at every rank hold for
