@@ -20,6 +20,9 @@ module sx_llr_intake
   // their job's setup in rate recovery. Eight beats hold the stream's beats
   // meanwhile, so that tready stays high.
   localparam int BEAT_FIFO_DEPTH = 8;
+  localparam int BEAT_WORD_W = $bits(beat_t);
+  localparam int BEAT_LOW_W = BEAT_WORD_W / 2;
+  localparam int BEAT_HIGH_W = BEAT_WORD_W - BEAT_LOW_W;
 
   typedef status.event_e status_event_e;
 
@@ -37,6 +40,12 @@ module sx_llr_intake
   // Input side
   beat_data_t                         beat_in;
   logic                               beat_fifo_ready;
+  logic                               beat_ready_low;
+  logic                               beat_ready_high;
+  logic                               head_valid_low;
+  logic                               head_valid_high;
+  logic           [  BEAT_WORD_W-1:0] beat_word_in;
+  logic           [  BEAT_WORD_W-1:0] beat_word_out;
   logic                               head_valid;
   logic                               head_pop;
   beat_t                              head;
@@ -141,20 +150,42 @@ module sx_llr_intake
     end
   end
 
+  // Split the beat FIFO into two slices of bits, each within the flow's
+  // limit for an array in flops. Both slices push and pop together.
   sx_fifo #(
-      .WIDTH($bits(beat_t)),
+      .WIDTH(BEAT_LOW_W),
       .DEPTH(BEAT_FIFO_DEPTH)
-  ) u_beat_fifo (
+  ) u_beat_fifo_low (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (llr_in.tvalid && packet_open),
-      .in_ready (beat_fifo_ready),
-      .in_data  ({llr_in.tlast, beat_in}),
-      .out_valid(head_valid),
+      .in_ready (beat_ready_low),
+      .in_data  (beat_word_in[BEAT_LOW_W-1:0]),
+      .out_valid(head_valid_low),
       .out_ready(head_pop),
-      .out_data (head),
+      .out_data (beat_word_out[BEAT_LOW_W-1:0]),
       .count    ()
   );
+
+  sx_fifo #(
+      .WIDTH(BEAT_HIGH_W),
+      .DEPTH(BEAT_FIFO_DEPTH)
+  ) u_beat_fifo_high (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (llr_in.tvalid && packet_open),
+      .in_ready (beat_ready_high),
+      .in_data  (beat_word_in[BEAT_WORD_W-1:BEAT_LOW_W]),
+      .out_valid(head_valid_high),
+      .out_ready(head_pop),
+      .out_data (beat_word_out[BEAT_WORD_W-1:BEAT_LOW_W]),
+      .count    ()
+  );
+
+  assign beat_word_in    = {llr_in.tlast, beat_in};
+  assign beat_fifo_ready = beat_ready_low && beat_ready_high;
+  assign head_valid      = head_valid_low && head_valid_high;
+  assign head            = beat_t'(beat_word_out);
 
   // Queue the job fields the splitter needs
   always_comb begin
