@@ -364,7 +364,11 @@ paths that cross unit boundaries are timed too. Both tops were synthesized
 on 1ad0e25, and earlier on 9e349be and fa0d56a. The RTL of this README adds
 to 1ad0e25 the ENABLE term of the dispatch, the closing terms of the epoch
 manager, the length count of the intake for jobs that are not decoded and the
-intake's eight-beat FIFO, and neither top has been synthesized on it. Every run meets the clock with no failing endpoint, and no net of
+intake's eight-beat FIFO, and neither top has been synthesized on it. The
+intake alone on the present RTL (`make synth UNITS=sx_llr_intake`) maps to
+120,193 cells with 17,134 flops and meets the clock by 513.5 ps, 1,802.1 ps
+register to register. Its beat FIFO is split into two slices of 256 and 257
+bits, because one array of 4,104 bits in flops is refused by `make synth`. Every run meets the clock with no failing endpoint, and no net of
 either top drives more than eight macro input pins (`macro_fanout.rpt`):
 
 | Top, commit | Cells | Flops | Macros | Area (µm²) | Worst slack (ps) | Register to register (ps) | Make target, run time |
