@@ -594,7 +594,11 @@ took 42.8 s and a warm one 21.9 s. `.ci/run` on a clean clone of 35b1781, whose 
 README, with an empty HOME, took 51.8 minutes on the eight cores of this
 machine (`make -j3 lint elab test` 2,620 s, `make coverage` 11 s, `make
 formal` 476 s), with a layout beside it for the whole run, and passed: 1,091
-lines pass and the 21 failing lines are all listed known issues. Later
+lines pass and the 21 failing lines are all listed known issues. A later
+commit splits the intake's beat FIFO into two slices of bits with the same
+behaviour; after it, `make lint`, `make test-raterec` and the top-level
+smoke, `intake`, `intake_boundary`, `enable_hold`, `late_errors` and
+`epoch_limit` runs were repeated with the same results. The other later
 commits change documents and the text of listed known issues only. A clean
 clone of 50d1201 under `taskset -c 0,1` with `TEST_JOBS=2` took 48.3 minutes
 (`make -j3 lint elab test` 2,716 s, `make coverage` 6 s, `make formal`
