@@ -331,10 +331,8 @@ wrote the half it reads is not rejected, and its result is undefined.
 A rejected job does not start and belongs to no epoch. Its result is final
 when it is sent (status REJECTED), commit and abort messages never apply to
 it, and its epoch fields carry the value of STATUS.EPOCH when it left the
-queue, for information only. In the inline variant, RESULT is set, and the
-job's entry reads REJECTED, two cycles after the handshake of the packet's
-trailer, or three when a code-block result is recorded in the cycle of the
-handshake.
+queue, for information only. In the inline variant, the job's entry reads
+REJECTED from the cycle in which IRQ_STATUS.RESULT is set for its trailer.
 
 Transport-block arithmetic
 --------------------------
