@@ -23,7 +23,12 @@ from sxmodel import (  # noqa: E402
     tables,
     transmit,
 )
-from sxmodel.block import Faults, active_rows  # noqa: E402
+from sxmodel.block import (  # noqa: E402
+    ERR_ARRAY_FAILED,
+    OUTCOME_ARRAY_FAILED,
+    Faults,
+    active_rows,
+)
 from sxmodel.job import REJ_NONE, REJECT_NAMES, tbs_for, valid_tbs  # noqa: E402
 
 import random_jobs  # noqa: E402
@@ -959,12 +964,10 @@ def suite_enable_hold_abort():
 
 
 class ArrayFailedCase(Case):
-    """A case in which the array fails before any job starts."""
+    """A case whose array fails before any epoch commits."""
 
     def run(self):
-        from sxmodel.block import ERR_ARRAY_FAILED, OUTCOME_ARRAY_FAILED
-
-        results = super().run()
+        results = self.fault_free_results()
         for result in results:
             result.outcome = OUTCOME_ARRAY_FAILED
             result.errors |= ERR_ARRAY_FAILED
@@ -974,6 +977,9 @@ class ArrayFailedCase(Case):
             result.tb_ok = False
             result.payload = None
         return results
+
+    def fault_free_results(self):
+        return super().run()
 
 
 def suite_enable_hold_failed():

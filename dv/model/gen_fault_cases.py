@@ -13,29 +13,21 @@ from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
-from gen_cases import SEED, Case, write_error_new_data  # noqa: E402
+from gen_cases import SEED, ArrayFailedCase, Case, write_error_new_data  # noqa: E402
 from sxmodel import Config  # noqa: E402
-from sxmodel.block import ERR_ARRAY_FAILED, OUTCOME_ARRAY_FAILED  # noqa: E402
 from sxmodel.job import tbs_for  # noqa: E402
 
 FAULT_SEED = SEED + 900
 
 
-class FailedCase(Case):
-    """A case whose array fails before any epoch commits."""
+class FailedCase(ArrayFailedCase):
+    """An array-failed case whose jobs must all decode without the failure."""
 
-    def run(self):
-        results = super().run()
+    def fault_free_results(self):
+        results = super().fault_free_results()
         for result in results:
             if not result.decoded:
                 raise RuntimeError(f"{self.name}: job {result.index} is not decodable")
-            result.outcome = OUTCOME_ARRAY_FAILED
-            result.errors |= ERR_ARRAY_FAILED
-            result.cb_ok = []
-            result.iterations = []
-            result.syndrome_ok = []
-            result.tb_ok = False
-            result.payload = None
         return results
 
 
