@@ -243,7 +243,7 @@ module sx_mac_model #(
     expect_held_failure = plusarg_int("expect_held_failure", 0) != 0;
     sink_hold_until = plusarg_int("sink_hold_until", -1);
     expect_held_window = plusarg_int("expect_held_window", 0) != 0;
-    read_llr_pause();
+    plusarg_pair("llr_pause", "length", -1, 0, llr_pause_push, llr_pause_length);
     read_sink_hold();
     read_enable_script();
     if ($value$plusargs("close_after=%s", close_text)) begin
@@ -527,22 +527,6 @@ module sx_mac_model #(
     sink_hold_length = fields[2].atoi();
   endfunction
 
-  // Read +llr_pause=PUSH,LENGTH
-  function automatic void read_llr_pause();
-    string text;
-    string fields[$];
-    llr_pause_push   = -1;
-    llr_pause_length = 0;
-    if (!$value$plusargs("llr_pause=%s", text)) return;
-    split_commas(text, fields);
-    if (fields.size() != 2) begin
-      note_error($sformatf("llr_pause=%s: expected a push and a length", text));
-      return;
-    end
-    llr_pause_push   = fields[0].atoi();
-    llr_pause_length = fields[1].atoi();
-  endfunction
-
   // Offer no LLR beat for a while once the first beat of push
   // llr_pause_push has been taken, so that the intake has reached the job
   task automatic llr_pause_loop();
@@ -563,17 +547,7 @@ module sx_mac_model #(
     string text;
     string fields[$];
     enable_clear_at = plusarg_int("enable_clear_at", -1);
-    enable_set_at = -1;
-    enable_hold = 0;
-    if ($value$plusargs("enable_set_at=%s", text)) begin
-      split_commas(text, fields);
-      if (fields.size() != 2)
-        note_error($sformatf("enable_set_at=%s: expected a push and a length", text));
-      else begin
-        enable_set_at = fields[0].atoi();
-        enable_hold   = fields[1].atoi();
-      end
-    end
+    plusarg_pair("enable_set_at", "length", -1, 0, enable_set_at, enable_hold);
     if (enable_clear_at >= 0 && enable_set_at < 0)
       note_error("enable_clear_at given without enable_set_at");
     expect_uncommitted = plusarg_int("expect_uncommitted", -1);
@@ -582,16 +556,7 @@ module sx_mac_model #(
     expect_hold_abort = plusarg_int("expect_hold_abort", 0) != 0;
     cancel_errors = plusarg_int("cancel_errors", 0) != 0;
     status_flags = plusarg_int("status_flags", 0) != 0;
-    pause_push = -1;
-    if ($value$plusargs("pause_after_start=%s", text)) begin
-      split_commas(text, fields);
-      if (fields.size() != 2)
-        note_error($sformatf("pause_after_start=%s: expected a push and a length", text));
-      else begin
-        pause_push = fields[0].atoi();
-        pause_hold = fields[1].atoi();
-      end
-    end
+    plusarg_pair("pause_after_start", "length", -1, 0, pause_push, pause_hold);
     wait_running.delete();
     if ($value$plusargs("wait_running=%s", text)) begin
       split_commas(text, fields);
@@ -602,16 +567,7 @@ module sx_mac_model #(
       split_commas(text, fields);
       foreach (fields[i]) expect_epoch.push_back(fields[i].atoi());
     end
-    lower_push = -1;
-    if ($value$plusargs("epoch_jobs_at=%s", text)) begin
-      split_commas(text, fields);
-      if (fields.size() != 2)
-        note_error($sformatf("epoch_jobs_at=%s: expected a push and a value", text));
-      else begin
-        lower_push  = fields[0].atoi();
-        lower_value = fields[1].atoi();
-      end
-    end
+    plusarg_pair("epoch_jobs_at", "value", -1, 0, lower_push, lower_value);
   endfunction
 
   // Poll the status entry of push INST until it leaves QUEUED

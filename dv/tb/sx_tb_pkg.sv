@@ -160,4 +160,23 @@ package sx_tb_pkg;
     return fallback;
   endfunction
 
+  // Read a plusarg of the form PUSH,VALUE with defaults
+  // A value without exactly two fields is logged as an error and leaves the
+  // defaults, and VALUE_NAME names the second field in that message.
+  function automatic void plusarg_pair(string name, string value_name, int fallback_push,
+                                       int fallback_value, output int push, output int value);
+    string text;
+    string fields[$];
+    push  = fallback_push;
+    value = fallback_value;
+    if (!$value$plusargs({name, "=%s"}, text)) return;
+    split_commas(text, fields);
+    if (fields.size() != 2) begin
+      note_error($sformatf("%s=%s: expected a push and a %s", name, text, value_name));
+      return;
+    end
+    push  = fields[0].atoi();
+    value = fields[1].atoi();
+  endfunction
+
 endpackage
