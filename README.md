@@ -654,9 +654,10 @@ summary:
   lookaside block reads eight descriptors ahead and then one at a time at
   the host read latency, so the core closes the epoch after nine of the
   twelve jobs of the retransmission intake case, and the first
-  retransmission of the next epoch waits for a commit (38.51 LLRs a clock,
-  `make test-lookaside-top-long`, intake/stream). The spec allows the early
-  close.
+  retransmission of the next epoch waits for a commit, which needs a sweep
+  started after the epoch drained (25.28 LLRs a clock, `make
+  test-lookaside-top-long`, intake/stream; 63.92 on new data). The spec
+  allows the early close.
 - The layer-order ROM holds 150,366 bits in gates with the gapped orders.
 - The worst path of the lookaside top (an APB input to `apb_pslverr`, port
   to port) has 19.9 ps of margin within the port budgets (`make synth
