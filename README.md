@@ -469,7 +469,7 @@ have not been laid out again with the current SDC.
 
 | Unit or part | Stands for | Cells | Macros | Area, cells / macros (µm²) | Setup WC / BC (ps) | Hold WC / BC (ps) | Router DRC | Run time, peak memory | Result |
 |---|---|---|---|---|---|---|---|---|---|
-| `sx_online_test` | the whole unit | 13,157 | 0 | 1,708 / 0 | 1,138.6 / 1,481.1 | 33.4 / 48.9 | 0 | 48 min, 6.2 GB | passes (RTL before the 288-beat group test) |
+| `sx_online_test` | the whole unit | 14,536 | 0 | 1,850 / 0 | 1,070.2 / 1,450.4 | 95.6 / 45.7 | 0 | 14.9 min, 7.09 GB | passes (current SDC, RTL of 7da1c2f) |
 | `sx_np_lane` | 1 of the 400 lanes of `sx_np_array` | 1,702 | 0 | 209 / 0 | 254.1 / 444.9 | 54.3 / 34.9 | 0 | 12 min, 1.6 GB | passes |
 | `sx_np_group_part` | 1 of the 25 groups of `sx_np_array` with its share of the check store | 25,861 | 4 | 3,107 / 6,224 | 52.0 / 348.5 | 73.2 / 33.5 | 0 | 156 min, 13.1 GB | passes (third attempt with `PNR_CORES=6`, no other layout or full-core synthesis beside it; earlier SDC) |
 | `sx_shift_group_part` | 1 of the 25 groups of `sx_shift_network` | 9,525 | 0 | 1,226 / 0 | 1,066.6 / 1,452.0 | 50.5 / 75.6 | 0 | 34 min, 7.4 GB | passes (RTL before the per-group select registers) |
@@ -479,7 +479,7 @@ have not been laid out again with the current SDC.
 | `sx_out_sender_part` | the sender and payload buffer of `sx_crc_output` | 9,564 | 4 | 1,293 / 1,124 | 114.2 / 378.1 | 20.0 / 7.0 | 0 | 45 min, 4.6 GB | passes |
 | `sx_front_deliver_part` | the job delivery and job table of `sx_job_front` | 12,777 | 6 | 1,709 / 1,685 | 1,342.3 / 1,562.5 | 46.5 / 51.6 | 0 | 47 min, 5.7 GB | passes |
 | `sx_front_calc_part` | the first three stages of the job calculator of `sx_job_front` | 6,889 | 0 | 1,038 / 0 | 1,354.9 / 1,590.3 | 59.7 / 44.9 | 0 | 17 min, 3.0 GB | passes |
-| `sx_llr_intake_part` | `sx_llr_intake` with one of its eight LLR bit planes | 20,626 | 0 | 2,664 / 0 | 367.5 / 483.3 | 56.6 / 46.5 | 0 | 61 min, 8.2 GB | passes (second attempt, 25 % utilization) |
+| `sx_llr_intake_part` | `sx_llr_intake` with one of its eight LLR bit planes | 23,071 | 0 | 3,054 / 0 | 412.6 / 517.0 | 91.7 / 42.7 | 0 | 24.8 min, 10.82 GB | passes (current SDC, RTL of 7da1c2f, 25 % utilization) |
 | `sx_raterec_setup` | the job setup of `sx_rate_recovery` | 5,023 | 0 | 758 / 0 | 1,426.9 / 1,630.5 | 55.1 / 26.6 | 0 | 28 min, 4.9 GB | passes |
 | `sx_raterec_accum_part` | the accumulation of `sx_rate_recovery` at 4 lanes a word (`WORD_LANES`, 64 in the product) | 17,927 | 8 | 2,149 / 2,247 | 477.3 / 1,194.6 | 46.7 / 19.9 | 0 | 53 min, 7.0 GB | passes (the part at 4 lanes, before 16) |
 | `sx_raterec_accum_part` | the accumulation at 16 lanes a word, with four of the six mux stages of its rotates | 41,667 after synthesis | 16 | not run | not run | not run | not run | not run | prepared, not run, expected to need more than two hours and more memory than was free |
@@ -495,12 +495,11 @@ have not been laid out again with the current SDC.
 | `sx_out_gather` | the gather of `sx_crc_output`, whole | 22,075 | 0 | 3,172 / 0 | 1,427.6 / 1,601.9 | 97.3 / 41.7 | 0 | 129.5 min over two runs, 9.44 GB | passes (RTL of 6d023b3; detailed routing resumed after an out-of-memory kill) |
 | `sx_layer_rom` | the layer-order ROM of `sx_layer_seq`, whole | 24,677 placed | 0 | 2,575 / 0 | 644.6 after global routing | no violation after global routing | 28,749 after the first router iteration | 31 min, 8.6 GB, stopped in detailed routing | first attempt (RTL of 6d023b3, 34 % utilization), stopped at the end of the session in its second router iteration; next step a lower utilization and placement density, as for the intake part |
 
-Rows without a note ran on 50d1201 or later, the lane, intake,
-calculator, accumulation, combiner and lookaside rows on fa0d56a with the
-accumulation's parameter. A row that names a commit ran on its RTL. The
-soft-buffer DMA row ran on eda011e, whose soft-buffer DMA is that of this
-README. The units changed since (dispatch, epoch manager and intake) have no
-layout on their present RTL.
+Rows without a note ran on 50d1201 or later, the lane, calculator,
+accumulation, combiner and lookaside rows on fa0d56a with the accumulation's
+parameter. A row that names a commit ran on its RTL. The RTL of 7da1c2f is
+that of this README, and the soft-buffer DMA of eda011e is that of this
+README. The dispatch lies in no laid-out part.
 Cells "after synthesis" are those of the flow's own synthesis (`make
 pnr-step PNR_UNIT=<part>`), macros included. The area is that of the cells
 themselves, without fill, decap and tap cells, and that of the macros. A
@@ -680,17 +679,14 @@ summary:
   RTL passed. The line now widens the bit through a concatenation. The rest
   of the RTL was searched only for casts of a one-bit select, and the
   gate-level decode is the check that would find another such difference.
-- Layout (`make pnr`): eighteen runs pass with the SDC of 59ba27d, four
-  with the SDC of dc4e149, and one, the soft-buffer DMA part at its fourth
-  attempt, with the current SDC, whose port delays all carry the clock
-  tree's insertion delay. The other parts have not been laid out again with
-  it, so their port-path slacks under it are not measured: the runs with the
-  SDC of dc4e149 allowed an input setup path 1,800 ps plus the insertion
-  delay. Neither the online test unit, whose epoch manager changed, nor the
-  intake part, whose intake now counts the packets of jobs that are not
-  decoded and has an eight-beat FIFO, has been laid out on the present RTL.
-  A layout of the online test unit was started and stopped in detailed
-  routing to leave memory for the DMA part. The node-processor group part
+- Layout (`make pnr`): fifteen runs pass with the SDC of 59ba27d, four
+  with the SDC of dc4e149, and three with the current SDC, whose port delays
+  all carry the clock tree's insertion delay: the online test unit and the
+  intake part on the present RTL, and the soft-buffer DMA part at its fourth
+  attempt. The other parts have not been laid out again with it, so their
+  port-path slacks under it are not measured: the runs with the SDC of
+  dc4e149 allowed an input setup path 1,800 ps plus the insertion delay.
+  The node-processor group part
   passes at its third attempt, run first with no other layout or full-core
   synthesis beside it. The store bank part was stopped twice in detailed
   placement (its macros spread over the die). The store is laid out through
