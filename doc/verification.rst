@@ -410,10 +410,26 @@ testbench must retry a push refused because the queue is full.
        iterations on a channel below capacity), plus rv1, rv2 and rv3
        retransmissions at rate 0.9 after rv0 on Zc 384 and 36, whose active
        rows have gaps (12 points)
+   * - ``iteration_runs``
+     - Four sets of active rows in three runs at Zc 36 and Qm 2, two on BG1
+       (A 776) and two on BG2 (A 272). Each case is rv0 new data, then rv2
+       and rv3 retransmissions of one code block on one slot, and a second
+       rv3 job that differs from the first only in MAX_ITER (1 and 4). The
+       LLRs are random, so both rv3 jobs run to their limits, and the
+       iteration time is the difference of their DECODE_CYCLES divided by
+       three.
    * - ``intake``
-     - Three BG2 jobs of four Zc 384 code blocks each with E = 2 Ncb'
-       (repetition), noise free, as new data (460,800 LLRs) and as rv2
-       retransmissions that combine with a stored half (the same count)
+     - Six BG2 jobs of four Zc 384 code blocks each with E = 2 Ncb'
+       (repetition, G 151,048), noise free, with an iteration limit of 4.
+       The ``new_data`` case times the six jobs as new data (906,288 LLRs).
+       The ``retransmission`` case runs six new-data jobs and then their rv2
+       retransmissions, all in one epoch (EPOCH_JOBS 12), and times the
+       retransmissions, which combine with the stored halves (the same
+       count).
+   * - ``intake_boundary``
+     - Six BG1 new-data jobs of one Zc 384 code block each (A 8,424) with
+       E = 2 Ncb', noise free, with an iteration limit of 1, so that the
+       decoder never sets the pace and a job boundary falls every 792 beats
    * - ``random``
      - Four cases of 64 back-to-back jobs on fixed seeds (``random_jobs.py``),
        described below
@@ -455,6 +471,59 @@ testbench must retry a push refused because the queue is full.
        The next sweep must fail while the cancelled results still wait, and
        they must leave ahead of the second abort message. This run fails
        and is listed in ``dv/known_issues.txt``.
+   * - ``enable_hold``
+     - Five cases, each a job rejected from its descriptor (QM, NL,
+       G_MULTIPLE, TBS_RANGE or G_SHORT) and a valid job behind it, pushed
+       with CTRL.ENABLE clear, which the run keeps clear for a while after
+       both packets are offered. Neither job may leave the queue before
+       ENABLE is set.
+   * - ``enable_hold_abort``
+     - Job 0 decodes in epoch 0, and job 1, its retransmission, waits at the
+       head of the queue with job 2 behind it. The run clears ENABLE once
+       job 0 has started, and a lane fault forced at job 0's first LLR beat
+       aborts epoch 0, so jobs 1 and 2 are cancelled while the block is
+       disabled. They may leave the queue only once ENABLE is set again.
+   * - ``enable_hold_failed``
+     - Three jobs pushed with ENABLE clear, while the run requests sweeps
+       and forced faults on three groups fail the array with no job
+       started. Every job completes as array failed, but only once ENABLE
+       is set.
+   * - ``late_errors``
+     - A BG1 job with random LLRs and 12 iterations, whose result leaves
+       late, and two jobs rejected for QM with G 800 (13 beats) and packets
+       of 16 and 9 beats. Their trailers must carry the long-packet and the
+       short-packet flag.
+   * - ``late_errors_cancel``
+     - Job 0 decodes in epoch 0 and job 1, its retransmission, waits at the
+       head of the queue, so a lane fault aborts epoch 0 and cancels jobs 1
+       to 3. Job 2's packet is three beats long and job 3's four beats
+       short. The run holds the result side from the first push until job
+       3's packet has been taken, so both cancelled trailers must carry the
+       flags.
+   * - ``late_errors_status``
+     - Two jobs rejected for QM with G 800 and packets of 400 and 5 beats,
+       so that both results can leave before their packets end, and a valid
+       job behind them. A trailer may then lack its flag, but the status
+       table must show both errors after the run.
+   * - ``epoch_limit``
+     - Jobs on slots 0 to 4 with EPOCH_JOBS 8. The first three each start
+       alone, so three one-job epochs are uncommitted, and the last two are
+       pushed with ENABLE clear. The slot 3 job reaches the limit of four
+       uncommitted epochs, so its epoch closes at its start and the slot 4
+       job runs in the next epoch.
+   * - ``epoch_wait``
+     - New data A on slot 1 starts alone in epoch 0. Job C on slot 2 and B,
+       an rv2 retransmission on slot 1, are pushed with ENABLE clear. After C
+       starts, the head job B waits for epoch 0, so C's epoch closes at its
+       start and B runs in the next epoch.
+   * - ``epoch_lowered``
+     - Twelve jobs on slots 0 to 11 queued with ENABLE clear, and EPOCH_JOBS
+       lowered from 8 to 2 once job 3 has started
+   * - ``epoch_enable_wait``
+     - A BG1 job with a packet of 469 beats and a small job queued behind
+       it. The run clears ENABLE once the first job has started, so the
+       second waits for ENABLE alone, which counts as a job that could
+       start, and epoch 0 stays open for it.
 
 The random suites draw every setting per job: base graph, A (so that C
 runs from 1 to 8 in ``random`` and to 40 and 152 in ``random_long``, CRC16
@@ -1090,7 +1159,10 @@ through the forwarding paths are proved for the gaps that this schedule
 produces and not for every stall pattern. The hand-over steps were found
 with covers of the hand-over (``c_handed``, ``c_all_handed``) run by hand,
 and ``a_handed_by`` checks them in every run.
-The count tasks of the other jobs of ``raterec_count.sby`` are run by hand.
+The count tasks of jobs 2 to 5 of ``raterec_count.sby`` pass by hand (see
+the table of searches below). Job 6 has no result with free handshakes, and
+jobs 7 to 9 have not been run with them, so their count is proved on the
+fixed schedule only.
 
 The proofs do not cover any job outside the list, traces longer than the
 depth, the sums under stalls, two jobs in a row (the second job context and
@@ -1521,72 +1593,20 @@ over every run is above zero.
 Results
 ~~~~~~~
 
-The figures below were measured by ``make coverage`` after ``make test
-TEST_TARGETS="test-top test-faults test-lookaside-top test-np test-shift"
-TEST_JOBS=6``, whose runs left 119 coverage files of the top-level targets
-and one each of ``test-shift`` and ``test-np``. Every one of the 66 cover
-points was hit.
+In the CI run of the README (``.ci/run`` on a clean clone of 35b1781),
+``make coverage`` over the runs of ``make test`` gave 98.8 % of lines (5,400
+of 5,464) and 98.4 % of branches (19,816 of 20,143), with all 67 cover points
+hit, and took 11 s. No run of the present RTL gives figures by unit. An
+earlier run over ``make test-top``, ``make test-faults``, ``make
+test-lookaside-top``, ``make test-shift`` and ``make test-np`` alone, on the
+RTL of 47998f8, hit ``c_read_slverr_mid_job`` 32 times (16
+in ``test-top`` and 16 in the lookaside ``host_errors/random/sb_read_error``),
+``c_lane_fail_after_spare`` once (in ``fault_zc192/half_low_after_spare``,
+whose file comes from a run of that case alone after its second fault was
+changed to a result bit) and ``c_la_llr_read_error`` 40 times.
 
-After the three points on testbench events were added, ``make coverage``
-was run again over ``make test-top``, ``make test-faults``, ``make
-test-lookaside-top``, ``make test-shift`` and ``make test-np`` run one after
-another (125 coverage files of the top-level targets, 127 merged). It gave
-98 passing result lines and none failing, all 67 cover points hit, and
-98.8 % of lines and 98.0 % of branches in total. ``c_read_slverr_mid_job``
-was hit 32 times (16 in ``test-top`` and 16 in the lookaside
-``host_errors/random/sb_read_error``), ``c_lane_fail_after_spare`` once (in
-``fault_zc192/half_low_after_spare``, whose file comes from a run of that
-case alone after its second fault was changed to a result bit) and
-``c_la_llr_read_error`` 40 times. The unit table below is from the earlier
-run.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Lines
-     - Branches
-   * - common
-     - 26 of 26 (100.0 %)
-     - 1,318 of 1,324 (99.5 %)
-   * - front
-     - 1,037 of 1,062 (97.6 %)
-     - 2,592 of 2,657 (97.6 %)
-   * - harq
-     - 711 of 717 (99.2 %)
-     - 1,717 of 1,754 (97.9 %)
-   * - intake
-     - 264 of 265 (99.6 %)
-     - 550 of 561 (98.0 %)
-   * - np
-     - 309 of 311 (99.4 %)
-     - 611 of 614 (99.5 %)
-   * - out
-     - 653 of 659 (99.1 %)
-     - 1,256 of 1,275 (98.5 %)
-   * - raterec
-     - 336 of 340 (98.8 %)
-     - 821 of 846 (97.0 %)
-   * - seq
-     - 521 of 528 (98.7 %)
-     - 1,254 of 1,276 (98.3 %)
-   * - shift
-     - 213 of 213 (100.0 %)
-     - 129 of 133 (97.0 %)
-   * - store
-     - 193 of 199 (97.0 %)
-     - 485 of 500 (97.0 %)
-   * - test
-     - 609 of 616 (98.9 %)
-     - 1,465 of 1,558 (94.0 %)
-   * - top
-     - 28 of 28 (100.0 %)
-     - 24 of 24 (100.0 %)
-   * - total
-     - 4,900 of 4,964 (98.7 %)
-     - 12,222 of 12,522 (97.6 %)
-
-The three files measured in the unit benches gave the figures below. The
+On the RTL of d4200e7, before the shifter slices were built per position,
+the three files measured in the unit benches gave the figures below. The
 unit benches hold fewer instances of them than the tops, so the branch
 counts of ``np`` and ``shift`` are smaller than when the tops measured them
 (778 and 576). The earlier top-level runs, in which every file was
@@ -1610,20 +1630,20 @@ with the unit runs, they left the same two lines unreached, the clamps of
      - 77 of 79 (97.5 %)
      - 46 of 48 (95.8 %)
 
-``make coverage`` itself takes about 5 s. The instrumentation slows the
-simulation down. Five runs of ``make test-top`` and ``make test-faults``
-(``smoke/random/bg2_zc384``, ``bg2/random/lifting_sets``,
-``bg1/random/back_to_back``, ``zc384/spare_itself`` and
-``proto_epochs/commit_before_abort``), each on the instrumented and on an
-uninstrumented build side by side, took 1.30 times the CPU time instrumented
-(41.6 s against 32.0 s, between 1.26 and 1.43 per run). With every file
-instrumented the same measure gave 3.67. The 119 instrumented top-level runs
-took 1,014 s of simulation CPU time, against 5,015 s with every file
-instrumented. The unit benches took 1.30 (``test-np``) and 1.56
+The instrumentation slows the simulation down. On the same RTL, five runs of
+``make test-top`` and ``make test-faults`` (``smoke/random/bg2_zc384``,
+``bg2/random/lifting_sets``, ``bg1/random/back_to_back``,
+``zc384/spare_itself`` and ``proto_epochs/commit_before_abort``), each on the
+instrumented and on an uninstrumented build side by side, took 1.30 times the
+CPU time instrumented (41.6 s against 32.0 s, between 1.26 and 1.43 per run).
+With every file instrumented the same measure gave 3.67. The 119 instrumented
+top-level runs took 1,014 s of simulation CPU time, against 5,015 s with every
+file instrumented. The unit benches took 1.30 (``test-np``) and 1.56
 (``test-shift``) times the CPU time of their plain builds over three runs
-each, which adds about a second. On the shared 8-core machine, the make test
-above took 583 s, with ``make test-faults`` taking 166 s, ``make test-top``
-326 s and ``make test-lookaside-top`` 90 s, one after another. The
-instrumented builds took 216 s for the inline top and 176 s for the
-lookaside top.
+each, which adds about a second. On the shared 8-core machine, ``make test
+TEST_TARGETS="test-top test-faults test-lookaside-top test-np test-shift"
+TEST_JOBS=6``, whose runs left those 119 coverage files, took 583 s, with
+``make test-faults`` taking 166 s, ``make test-top`` 326 s and ``make
+test-lookaside-top`` 90 s, one after another. The instrumented builds took
+216 s for the inline top and 176 s for the lookaside top.
 
