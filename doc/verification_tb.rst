@@ -76,7 +76,9 @@ Four make targets run the testbench.
      - ``$(BUILD)/results/test-top.txt``
    * - ``make test-top-long``
      - The same build over ``dv/tb/top_long_tests.txt``: the long random
-       suite with the largest transport blocks. It runs outside CI.
+       suite with the largest transport blocks, the bg1 and bg2 suites one
+       job at a time, and the held-abort cases ``abort_held/held_drain``
+       and ``abort_twice/second_abort``. It runs outside CI.
      - ``$(BUILD)/results/test-top-long.txt``
    * - ``make test-soak-short``
      - The same build over ``dv/tb/soak_short_tests.txt``: three random soak
@@ -428,6 +430,14 @@ when no iteration of the point exceeds its target. Point names are
 ``bgB_zcZ_rateR`` for the 24 grid points and ``bgB_zcZ_rvN`` for the
 retransmissions.
 
+The ``iteration_runs`` suite also runs with ``+measure=1``. Its ``meta.txt``
+names the two rv3 jobs of each case as a pair (``job N pair NAME``), which
+differ only in their iteration limit. The run prints ``TARGET iteration
+NAME`` with the difference of the two jobs' DECODE_CYCLES divided by the
+difference of their iterations, against 1.1 times the circulants of their
+active rows plus 16. A pair whose jobs did not run one at a time, or whose
+circulants differ, prints its target line as missed and not measured.
+
 Intake rate
 ~~~~~~~~~~~
 
@@ -435,16 +445,19 @@ The ``intake`` suite runs with ``+intake=1``, twice: with no backpressure and
 with 20 % of W cycles refused (``+backpressure`` then applies to the W channel
 alone). The MAC pushes jobs as fast as handles allow, so the packets follow
 each other with no gap, the source offers a beat in every cycle, the sink is
-always ready, and the read latency is exactly 200 cycles. The case is chosen
-so that the decode loop is not the bottleneck: BG2 Zc 384 code blocks with
-E = 2 Ncb' (38,400 LLRs, 600 cycles of intake) that are noise free and stop
-after one iteration. The figure is the LLR count of the timed jobs over the
+always ready, and the read latency is exactly 200 cycles. The cases are
+chosen so that the decode loop is not the bottleneck: six BG2 jobs of four
+Zc 384 code blocks with E = 2 Ncb' (G 151,048 a job), noise free, with an
+iteration limit of 4. The figure is the LLR count of the timed jobs over the
 cycles from the first accepted beat of the first timed job to the last
 accepted beat of the last, and the target is 64 LLRs a clock. The run prints
 ``TARGET intake LABEL`` and fails the target if the source idled at any
-cycle of that window. In the ``retransmission`` case only the three rv2 jobs
-are timed, which read and combine the halves that the three new-data jobs
-before them wrote.
+cycle of that window. In the ``retransmission`` case only the six rv2 jobs
+are timed, which read and combine the halves that the six new-data jobs
+before them wrote in the same epoch. The ``intake_boundary`` suite is timed
+the same way, with 20 % of W cycles refused, on six BG1 jobs of one code
+block whose G is a multiple of 64, so that every beat of its packets is
+full.
 
 The bg1 and bg2 suites also run with ``+measure=1`` in ``make
 test-top-long``. They print the same ``MEASURE`` lines for information and no
@@ -453,112 +466,9 @@ test-top-long``. They print the same ``MEASURE`` lines for information and no
 Measured figures
 ~~~~~~~~~~~~~~~~
 
-The figures below were taken with ``dv/tb/run_cases.py`` over the runs of
-``make test-top`` on one build of the testbench, at a machine load average of
-60 to 70.
-
-.. list-table:: Intake rate (``make test-top``, ``intake`` suite)
-   :header-rows: 1
-
-   * - Case
-     - W backpressure
-     - LLRs
-     - Cycles
-     - LLRs a clock
-   * - ``new_data``
-     - 0 %
-     - 453,144
-     - 7,161
-     - 63.28
-   * - ``new_data``
-     - 20 %
-     - 453,144
-     - 7,161
-     - 63.28
-   * - ``retransmission``
-     - 0 %
-     - 453,144
-     - 7,481
-     - 60.57
-   * - ``retransmission``
-     - 20 %
-     - 453,144
-     - 7,484
-     - 60.55
-
-Every intake point misses the target of 64. The 20 % backpressure changes
-nothing in these cases, because each code block writes 300 beats in the 600
-cycles of its intake.
-
-.. list-table:: Iteration time (``make test-top``, ``iteration`` suite), worst cycles per iteration against the target
-   :header-rows: 1
-
-   * - Point
-     - BG1 Zc 384
-     - BG1 Zc 208
-     - BG1 Zc 36
-     - BG2 Zc 384
-     - BG2 Zc 208
-     - BG2 Zc 36
-   * - rate 1/3
-     - 339 / 359.2
-     - 339 / 359.2
-     - 339 / 359.2
-     - 140 / 144.7
-     - 140 / 144.7
-     - 119 / 126.0
-   * - rate 1/2
-     - 227 / 247.0
-     - 227 / 247.0
-     - 227 / 247.0
-     - 90 / 100.7
-     - 90 / 100.7
-     - 79 / 89.7
-   * - rate 2/3
-     - 158 / 174.4
-     - 158 / 174.4
-     - 158 / 174.4
-     - 59 / 73.2
-     - 59 / 73.2
-     - 53 / 66.6
-   * - rate 0.9
-     - 83 / 102.9
-     - 83 / 102.9
-     - 83 / 102.9
-     - 41 / 55.6
-     - 41 / 55.6
-     - 41 / 55.6
-   * - rv1
-     - 217 / 236.0
-     - 
-     - 217 / 236.0
-     - 109 / 116.1
-     - 
-     - 92 / 100.7
-   * - rv2
-     - 237 / 247.0
-     - 
-     - 237 / 247.0
-     - 105 / 102.9
-     - 
-     - 98 / 90.8
-   * - rv3
-     - 149 / 153.5
-     - 
-     - 149 / 153.5
-     - 98 / 85.3
-     - 
-     - 98 / 85.3
-
-These figures were taken with an earlier version of the iteration monitor,
-which gave each decision to the pass that had started last. The decision of
-the fifth and last iteration arrives after the read-only pass has started, so
-that version timed only the first four of the five iterations of each code
-block and reported the last iteration's decision as the end of the read-only
-pass. The committed monitor pairs each start with the first decision of its
-own index. It has been built and run against a stub of the probe, and not yet
-against the design, so the table still has to be taken again. Four BG2
-retransmission points with gaps in their active rows miss the target.
+The intake rates and iteration times that ``make test-top`` measures are
+given under Results in the README, and the ``TARGET`` lines that miss are
+listed in ``dv/known_issues.txt``.
 
 Negative runs
 -------------
@@ -750,26 +660,26 @@ flop becomes a clocked assignment, which is exact in two-state simulation. On
 the flattened ``sx_crc_output`` netlist, 3,000 cycles of random inputs gave
 the same outputs with the cells inlined and as modules, X included in Icarus.
 
-Verilator copies a module's logic for every instance before it writes any
-C++, so the whole netlist in one build needs more than the machine's 24 GB.
-Its own hierarchical mode does not help, because it parses every source file
-again for each block, and a lint run of the whole inlined netlist stopped
-after 65 seconds at 7.8 GB under an 8 GB limit. The Verilator build is therefore split by
-``dv/gls/split_blocks.py``. Each module named in ``GLS_BLOCKS`` is written to
-its own source with only the modules below it, and is verilated and compiled
-on its own with ``--lib-create`` into a library. Its sub-blocks enter its
-build as the DPI wrappers that Verilator writes for them, with the same name
-and ports as the module. This is how Verilator's hierarchical mode builds a
-block, without the repeated parse. The top step holds the modules outside
-every block and the testbench, and links the libraries. Its modules are kept
-out of Verilator's inlining (a generated ``no_inline`` configuration), because
-Verilator otherwise merges the single-instance units into one module.
+Verilator copies a module's logic for every instance before it writes any C++,
+so a build of the whole netlist in one step needs more memory than a shared
+machine has. Its own hierarchical mode does not help, because it parses every
+source file again for each block, and a lint run of the whole inlined netlist
+stopped after 65 seconds at 7.8 GB under an 8 GB limit. The Verilator build is
+therefore split by ``dv/gls/split_blocks.py``. Each module named in
+``GLS_BLOCKS`` is written to its own source with only the modules below it,
+and is verilated and compiled on its own with ``--lib-create`` into a library.
+Its sub-blocks enter its build as the DPI wrappers that Verilator writes for
+them, with the same name and ports as the module. This is how Verilator's
+hierarchical mode builds a block, without the repeated parse. The top step
+holds the modules outside every block and the testbench, and links the
+libraries. Its modules are kept out of Verilator's inlining (a generated
+``no_inline`` configuration), because Verilator otherwise merges the
+single-instance units into one module.
 
 The blocks are chosen so that every step stays small. The repeated modules
-(``sx_shift_slice`` with 400 instances, ``sx_np_group`` with 25 and
-``sx_store_bank`` with 2) each become one library, and so do the largest
-units, so that no step verilates more than about 330,000 gates and flops
-with its instances expanded. The block rules run
+``sx_np_group`` (25 instances) and ``sx_store_bank`` (2) each become one
+library, and so do the largest units. The shift network is one library as a
+whole, because its slices are one module per position. The block rules run
 ``GLS_BLOCK_JOBS`` (3) at a time, and a library is kept while its source is
 unchanged. Every step prints its wall time and peak memory.
 
@@ -856,7 +766,7 @@ Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
 The reset check has been run on two netlists of ``make synth
-UNIT=sx_ldpc_inline``: main at b7d409a (1,620,314 cells, Yosys 31 minutes at
+UNIT=sx_ldpc_inline``: b7d409a (1,620,314 cells, Yosys 31 minutes at
 1.9 GB) and 90d716f (1,622,793 cells, 156,774 flops, 527 macros), which
 registers the check-store address beside the macros. On both, 3 of the 10
 control outputs read X before the first clock edge, every reset line passed,
@@ -878,10 +788,10 @@ and so did every ``x_payload/`` line.
      - 2 minutes 1 second and 2 minutes 7 seconds
      - 3.1 GB each
 
-The Verilator build of ``make gls-decode`` has been made on the netlist of
-920d701 (RTL of main with lint waivers only). The blocks below ran three at a
-time, each under a 12 GB limit. The times are wall times on the shared
-machine, with routing jobs running beside them.
+On the netlist of 920d701 the Verilator build of ``make gls-decode`` split
+the netlist at ``sx_shift_slice`` in place of the whole shift network, and
+the blocks below ran three at a time, each under a 12 GB limit. The times
+are wall times on the shared machine, with routing jobs running beside them.
 
 .. list-table::
    :header-rows: 1
@@ -1006,17 +916,20 @@ about 2 minutes at 3.3 GB). The macro version of the RAM
 wrappers, which no RTL test of ``make test-top`` simulates, is therefore
 exercised by these two cases only (see the note on ``sx_ram_1rw`` above).
 
-The netlist of the RTL as it stands (fa0d56a, ``make synth
-UNIT=sx_ldpc_inline``, 1,782,707 cells, 167,633 flops and 527 macros) differs
-from aa88944 only in the load decode of the shift network. On fa0d56a ``make
-gls-models`` passes (no difference in 20,000 cycles of ``sx_ram_1r1w`` and
-in 6,680 reads of ``sx_ram_1rw``, 12 seconds with the build), and ``make
-gls-decode`` passes both cases (blocks in 15 minutes two at a time, at most
-1.9 GB a step, the top in 7.3 minutes, the runs 61 s and 51 s beside a CI
-run), and ``make gls-reset`` passes its 14 checks (compile 124 s at
-8.8 GB, each run about 2 minutes at 3.3 GB). The RTL as it stands adds to fa0d56a the lane-count parameter of
-``sx_raterec_accum``, whose default was proved equivalent to the module
-before it with eqy (run by hand); no netlist of it has been simulated.
+The netlist of fa0d56a (``make synth UNIT=sx_ldpc_inline``, 1,782,707
+cells, 167,633 flops and 527 macros) differs from aa88944 only in the load
+decode of the shift network. On it ``make gls-models`` passes (no difference
+in 20,000 cycles of ``sx_ram_1r1w`` and in 6,680 reads of ``sx_ram_1rw``,
+12 seconds with the build), ``make gls-decode`` passes both cases (blocks in
+15 minutes two at a time, at most 1.9 GB a step, the top in 7.3 minutes, the
+runs 61 s and 51 s beside a CI run), and ``make gls-reset`` passes its 14
+checks (compile 124 s at 8.8 GB, each run about 2 minutes at 3.3 GB).
+
+The later gate-level runs are given in the README. ``make gls-decode``
+passes on the netlists of 9e349be and 1ad0e25, ``make gls-reset`` on that of
+1ad0e25, and ``make gls-models`` on that of 9e349be. The present RTL adds to
+1ad0e25 changes to the dispatch, the epoch manager and the intake, and no
+netlist of it has been simulated.
 
 Lookaside testbench
 -------------------
@@ -1365,10 +1278,11 @@ Suites
      - The inline fault cases of the same names, for descriptors written
        between the abort entry and ABORT_ACK
    * - ``shortN``
-     - Two cases of ``dv/tb/gen_soak_cases.py --suite shortN``, each with
-       about 20 random jobs over a sixteenth of the lifting sizes and the
-       corners, C of 1 and 2, one soft-buffer read fault, EPOCH_JOBS 1 to 4
-       and ring sizes drawn from N
+     - One case of ``dv/tb/gen_soak_cases.py --suite shortN --lookaside``
+       with 14 random jobs drawn from seed N, 8 of them at lifting sizes
+       drawn from both base graphs, C of 1 or 2, one soft-buffer read
+       fault, EPOCH_JOBS 1 to 4, a descriptor ring of 2 to 32 entries and a
+       completion ring of 2 to 16
 
 The expected results of the host error cases come from the model run on what
 the block is specified to pass on: a failing LLR beat ends the packet as
@@ -1472,29 +1386,30 @@ four intake points below failed.
      - Target
    * - ``intake/new_data``
      - 0 %
-     - 63.74
-     - 12 of 14,218
+     - 63.92
+     - not recorded
      - 64
    * - ``intake/new_data``
      - 20 %
-     - 63.76
-     - 8 of 14,214
+     - 63.94
+     - not recorded
      - 64
    * - ``intake/retransmission``
      - 0 %
-     - 63.79
-     - 0 of 14,208
+     - 63.98
+     - not recorded
      - 64
    * - ``intake/retransmission``
      - 20 %
-     - 63.79
-     - 0 of 14,208
+     - 63.98
+     - not recorded
      - 64
 
 Every point misses the target and is listed in ``dv/known_issues.txt``. The
-retransmission case reaches the inline top's 63.79, and new data is within
-0.02 of the inline top's 63.73. On the host R channel the new-data LLRs take
-14,186 cycles (63.89). With CTRL.ENABLE set from the start
+retransmission case reaches the inline top's 63.98, the limit of a stream
+whose G is not a multiple of 64, and new data is within 0.06 of it. The
+reader's idle cycles were not recorded in these runs, so the shortfall of
+new data is not broken down. With CTRL.ENABLE set from the start
 (``make test-lookaside-top-long``, ``intake/stream``), the block read
 descriptors 0 to 7 in two bursts at cycle 61 and descriptors 8 to 11 one at
 a time from cycle 279, 15 cycles apart. Jobs 0 to 8 ran in epoch 0 although
