@@ -132,7 +132,7 @@ Full core
 The full core is synthesized hierarchically::
 
    make synth UNIT=sx_ldpc_inline
-   make synth UNIT=sx_ldpc_lookaside SYN_BLACKBOX=sx_ldpc_core
+   make synth UNIT=sx_ldpc_lookaside
 
 With ``UNIT`` set, ``read_slang`` keeps the hierarchy, and
 ``syn/share_modules.py`` merges the copies it makes of each instance, so every
@@ -142,9 +142,10 @@ one ``sx_shift_slice``. Nothing is flattened across a module boundary, so no
 logic is shared or removed across one. OpenSTA then times the stitched
 netlist, so paths that cross unit boundaries are timed with the top's
 constraints. The file list is ``rtl/<UNIT>.f`` when it exists.
-``SYN_BLACKBOX`` leaves modules out as black boxes, so the lookaside run maps
-only the ring, the DMA engines and the host arbiter, and paths into and out
-of the core are not timed in it.
+``SYN_BLACKBOX`` leaves the modules it names out as black boxes. With
+``SYN_BLACKBOX=sx_ldpc_core`` the lookaside run maps only the ring, the DMA
+engines and the host arbiter, and paths into and out of the core are not
+timed in it.
 
 Every endpoint is given to the deepest instance, down to two levels below the
 top, that holds it. The summary lists each such instance with its cells,
@@ -361,7 +362,9 @@ Synthesized alone and flattened (``syn/synth.py unit``, as ``make synth``
 runs a unit), the ROM mapped to 25,650 cells (2,550 µm²) with an estimated
 worst setup slack of 1,168.1 ps at the slow corner with the earlier layer
 orders (see below for the committed ones), and the gather to 22,861
-cells (3,134 µm²) with 1,599.8 ps. Neither has been laid out.
+cells (3,134 µm²) with 1,599.8 ps. The gather passes its layout, and the
+first attempt at the ROM was stopped in detailed routing (see Layout
+below).
 
 The layer-order ROM holds 150,366 bits in gates, listed table by table at
 the end of ``doc/schedule_report.txt``. It held 135,706 bits with one gapped
@@ -765,13 +768,13 @@ passes were dropped) used the file list of that time.
      - 1,906.3
      - ``make synth UNITS=sx_job_front``
    * - ``sx_llr_intake``
-     - 60,538
-     - 9,665
+     - 120,193
+     - 17,134
      - 0
      - not recorded
-     - 1,083.3
-     - not recorded
-     - ``make synth UNITS=sx_llr_intake``, after the intake buffer was kept by rank
+     - 513.5
+     - 1,802.1
+     - ``make synth UNITS=sx_llr_intake``, on the present RTL (fed97cc)
    * - ``sx_rate_recovery``
      - 77,682
      - 7,647
@@ -787,7 +790,8 @@ passes were dropped) used the file list of that time.
      - 33,420
      - -578.0
      - 1,347.9
-     - ``make synth UNITS=sx_harq_combiner``
+     - ``make synth UNITS=sx_harq_combiner``, before the context lookup was
+       registered
    * - ``sx_llr_store``
      - 88,170
      - 8,222
@@ -845,66 +849,40 @@ passes were dropped) used the file list of that time.
      -
      - ``make synth UNITS=sx_ldpc_inline SYN_MEMORY_GB=12 SYN_TIME_LIMIT_H=2``
 
-Both tops were last synthesized on fa0d56a, the RTL as it stands apart from
-the lane-count parameter of the accumulation, whose default was proved
-equivalent. It differs from aa88944, the RTL of the previous gate-level netlist, only in the
-load decode of the shift network. On the shared machine each run was made in
-two steps. Yosys ran under ``SYN_MEMORY_GB=3.5`` and the OpenSTA step of
-that run was stopped at its start, and OpenSTA then ran alone with
-``SYN_TIMING_ONLY=1`` under the default limit.
+Both tops were last synthesized on 1ad0e25, and earlier on 9e349be and
+fa0d56a. The README gives the cells, flops, macros, area, slack and run time
+of all six runs, and the units of the two runs of 1ad0e25. The present RTL
+adds to 1ad0e25 the ENABLE term of the dispatch, the closing terms of the
+epoch manager, the length count of the intake for jobs that are not decoded
+and the intake's eight-beat FIFO, and neither top has been synthesized on it.
+The make targets are ``make synth UNIT=sx_ldpc_inline`` and ``make synth
+UNIT=sx_ldpc_lookaside``, the second with the core included, with
+``SYN_TIME_LIMIT_H=2`` on fa0d56a. No endpoint fails in any of the six runs.
+On the shared machine the runs of fa0d56a were made in two steps. Yosys ran
+under ``SYN_MEMORY_GB=3.5`` and the OpenSTA step of that run was stopped at
+its start, and OpenSTA then ran alone with ``SYN_TIMING_ONLY=1`` under the
+default limit.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Top (fa0d56a)
-     - Cells
-     - Flops
-     - Macros
-     - Area (µm²)
-     - Worst slack (ps)
-     - Register slack (ps)
-     - Yosys
-     - OpenSTA
-   * - ``sx_ldpc_inline``
-     - 1,782,707
-     - 167,633
-     - 527
-     - 435,020
-     - 493.1
-     - 493.1
-     - 28 minutes, 2.3 GB
-     - 4 minutes, 6.6 GB
-   * - ``sx_ldpc_lookaside``
-     - 1,899,238
-     - 181,782
-     - 552
-     - 456,965
-     - 19.9
-     - 493.1
-     - 30 minutes, 2.4 GB
-     - 4 minutes, 7.0 GB
-
-The make targets are ``make synth UNIT=sx_ldpc_inline SYN_TIME_LIMIT_H=2``
-and ``make synth UNIT=sx_ldpc_lookaside SYN_TIME_LIMIT_H=2``, the second
-with the core included. No endpoint fails in either run. The worst
-register-to-register path is the same in both tops, and in the inline top it
-is also the worst path. It starts at the array's group-test beat register
-(``test_beat``) and ends at the read enable of the Q RAM (``np.p2_valid ||
-test_ram_read`` in ``sx_np_array``), where one ``NAND2x1`` drives all 69
-``fakeregfile_128x64`` macros of the Q RAM (345 fF) in 2,231 ps. The worst
+On 1ad0e25 the worst register-to-register path of both tops runs from a
+rate-recovery register into the chunk store of the LLR intake, and the worst
 path through the ports runs from ``apb_penable`` to ``apb_pslverr`` in the
 inline top (514.8 ps) and from ``apb_paddr[0]`` through the address decode of
 the ring registers and the core's register decode to ``apb_pslverr`` in the
 lookaside top (19.9 ps), both within the 1,200 ps input and output budgets of
-``syn/constraint.sdc``.
+``syn/constraint.sdc``. On fa0d56a and 9e349be the worst register-to-register
+path started at the array's group-test beat register (``test_beat``) and ended
+at the read enable of the Q RAM (``np.p2_valid || test_ram_read`` in
+``sx_np_array``), where one ``NAND2x1`` drove all 69 ``fakeregfile_128x64``
+macros of the Q RAM (345 fF) in 2,231 ps. Each Q RAM slice now registers its
+own read enable (see below).
 
-The units of both runs are given below, each timed in its own stitched
-netlist. A unit's worst slack includes the instances below it. Cells, flops,
-macros and area are those of the inline run for the core's units and of the
-lookaside run for the lookaside units. Flops and macros are the same in both
-runs, and the cell counts of the core's units differ by less than 1.5 %,
-except the array, which maps to 687,199 cells in the lookaside run. The
-cause of that difference was not traced.
+The units of the two runs of fa0d56a are given below, each timed in its own
+stitched netlist. A unit's worst slack includes the instances below it. Cells,
+flops, macros and area are those of the inline run for the core's units and of
+the lookaside run for the lookaside units. Flops and macros are the same in
+both runs, and the cell counts of the core's units differ by less than 1.5 %,
+except the array, which maps to 687,199 cells in the lookaside run. The cause
+of that difference was not traced.
 
 .. list-table::
    :header-rows: 1
@@ -1145,8 +1123,8 @@ ahead from the sequencer's phase 2 fields of the next cycle
 stage before the lanes. ``sx_np_array_chk`` asserts that the early fields
 turn into the phase 2 fields a cycle later and that every registered read
 equals the read of its cycle (``a_p2_next_valid``, ``a_p2_next_qaddr``,
-``a_qram_read``). The macro count is unchanged. The full core has not been
-synthesized since this change.
+``a_qram_read``). The macro count is unchanged. The full-core runs of
+1ad0e25 hold this change.
 
 The Q RAM write enable and entry address (``column_normal_q ||
 test_column_q``, and the test entry or ``column_qaddr_q``) also reached all
@@ -1189,9 +1167,9 @@ sign store registers arrives at 582.0 ps (from the sequencer's ``p2_index``
 to a write edge register) and into the Q RAM write registers at 250.1 ps
 (from ``test_beat``). These figures are before placement.
 
-The first hierarchical run of the full core (``make synth UNIT=sx_ldpc_inline``,
-on main of 2026-12-20 before the store, array and sequencer timing changes)
-mapped 96 unique modules for 1,454 instances. Its units, timed in the
+The first hierarchical run of the full core (``make synth
+UNIT=sx_ldpc_inline``, on the RTL before the store, array and sequencer timing
+changes) mapped 96 unique modules for 1,454 instances. Its units, timed in the
 stitched netlist:
 
 .. list-table::
@@ -1343,8 +1321,9 @@ flops, 42,166 µm² and a worst slack of 787.5 ps, from ``test_leg_level``
 into a slice's stage register. An earlier run without the keep gave 21,678
 flops. The array alone (``make synth UNIT=sx_np_top``) gave 651,615 cells
 and a worst slack of -8,945.2 ps before its change, on the lane index
-(``a_index[1]``, 1,625 load pins), and its run after the change was stopped
-by the one-hour limit on a loaded machine.
+(``a_index[1]``, 1,625 load pins). The runs of the array since are in the
+macro fan-out table below, the latest with 709,747 cells and a worst slack
+of 986.2 ps.
 
 The worst path of the full core,
 at -10,888.9 ps, runs from ``p1_valid`` in the sequencer's issue stage
@@ -1353,13 +1332,13 @@ lanes. Each module is mapped without the load of the ports it drives in
 other modules, so a net that crosses into many instances keeps a single
 small driver until layout buffers it.
 
-After the store and sequencer timing changes reached main, both were
-synthesized again on their own, hierarchically and with the port budget of
+After the store and sequencer timing changes, both were synthesized again
+on their own, hierarchically and with the port budget of
 ``syn/constraint.sdc``. The store (``make synth UNIT=sx_llr_store``) gave
 90,208 cells, 252 macros, 79,920 µm² and a worst slack of 537.3 ps (register
 to register 2,395.9 ps). The sequencer (``make synth UNIT=sx_seq_top``) gave
 58,406 cells and a worst slack of 491.7 ps (register to register 2,130.0 ps).
-The array and the full core were not run again on that main.
+The array and the full core were not run again on that RTL.
 
 The lookaside units were synthesized in the lookaside top with the core as
 a black box (``make synth UNIT=sx_ldpc_lookaside SYN_BLACKBOX=sx_ldpc_core``,
@@ -1497,7 +1476,11 @@ fixed in the RTL, because its buffer tree spans the whole macro field.
 Failing paths
 ~~~~~~~~~~~~~
 
-These paths fail the estimate. Levels count the cells on the path.
+The first unit runs failed the estimate on these paths: the store before
+its addresses were registered beside each macro group, and the combiner in
+the run of the synthesis table above, before its context lookup was
+registered. Each path has been fixed in the RTL, and both units meet the
+clock in their later runs. Levels count the cells on the path.
 
 .. list-table::
    :header-rows: 1
@@ -1537,7 +1520,11 @@ These paths fail the estimate. Levels count the cells on the path.
      - 23
      - Take the request into a register and answer ``ctx_ready`` from the
        state of that register alone, so the ready no longer depends on the
-       slot lookup in the same cycle.
+       slot lookup in the same cycle. Made: the context table registers the
+       flags of the requested slot in the request cycle and checks the
+       parameters in the next, so ``ctx_ready`` leaves flops only, and
+       ``make synth UNIT=sx_harq_combiner`` meets the clock on another path
+       (see Macro fan-out).
 
 Legs by position
 ~~~~~~~~~~~~~~~~
@@ -1590,9 +1577,10 @@ whose source group lies outside the array. ``make test-shift`` compares
 every slice's elaborated masks with the legs that the repair modes take
 (``leg_map``), and the ``shift_network`` proof of ``make formal`` (bmc over
 every Zc from 2 to 384, every rotation and every full-width repair map)
-passes on the per-position slices. The 400 slices form 114 distinct variants. The shift network
-has not been synthesized since, so the cells that this saves are not
-measured. In the netlist of ``make faultsim`` the slice of position 89 with
+passes on the per-position slices. The 400 slices form 114 distinct
+variants. In the full-core run of 1ad0e25 the shift network maps to 255,286
+cells, against 369,565 on fa0d56a, whose slices built every leg. In the
+netlist of ``make faultsim`` the slice of position 89 with
 its lane maps to 2,238 cells, against 2,510 with every leg built.
 
 The zero source of a level (``high_none``, ``low_none``) is never on the way
@@ -1607,11 +1595,12 @@ Macro fan-out
 
 A net that reaches many macro pins keeps its single driver until layout
 buffers it across the macro field, so every enable and address of a macro
-group should leave a register beside its macros, as in the check store of
-the array. ``macro_fanout.rpt`` of each run lists the drivers of more than
-eight macro input pins. The unit runs below were made hierarchically on the
-RTL of this document, each with its make target. A layout part is named as
-it is (``make synth UNIT=sx_intake_dma_part RTL_F=rtl/sx_ldpc_lookaside.f``).
+group should leave a register beside its macros, as in the check store of the
+array. ``macro_fanout.rpt`` of each run lists the drivers of more than eight
+macro input pins. The unit runs below were made hierarchically, each with its
+make target, on the RTL of this document, except the job front end, whose job
+delivery and dispatch changed after its run. A layout part is named as it is
+(``make synth UNIT=sx_intake_dma_part RTL_F=rtl/sx_ldpc_lookaside.f``).
 
 .. list-table::
    :header-rows: 1
@@ -1703,8 +1692,8 @@ Size against function
 
 The shift network and the node-processor array hold most of the decoder's
 logic. Their operators were counted in the RTL and compared with what the
-function needs. The shift network's cell count is that of the earlier run
-in the table above.
+function needs. The shift network's figures are those of the earlier run in
+the synthesis table above, before its slices were built per position.
 
 The shift network rotates within Z, which a single log shifter cannot do, so
 it forms a rotation up by s and one down by Z - s and merges them per lane.
@@ -1744,7 +1733,8 @@ kept, and the excess was not traced further.
 Each node-processor lane needs, for the layered min-sum update, one adder
 for Q = P - R_old, one for P = Q + R_new, one offset subtraction, the two
 comparisons that keep min1 and min2, and the check state of the three layers
-in flight. The lane in ``rtl/np/sx_np_lane.sv`` builds more than that:
+in flight. The lane in ``rtl/np/sx_np_lane.sv`` builds more than that (flops
+from ``make synth UNITS=sx_np_lane``, operators counted in the RTL):
 
 .. list-table::
    :header-rows: 1
@@ -1754,28 +1744,27 @@ in flight. The lane in ``rtl/np/sx_np_lane.sv`` builds more than that:
      - Built
    * - 11-bit adders
      - 2
-     - 7
+     - 4
    * - offset subtractions with the clip at 63
      - 1
-     - 3
+     - 1
    * - saturations to 10 bits
      - 2
-     - 4
+     - 2
    * - index comparisons
      - 2
-     - 3
+     - 2
    * - flops
      - about 90 (57 of check state, column, Q and result)
-     - 141
+     - 123
 
-The sign of the old message reaches the lane one cycle after the column, so
-the lane forms Q for both signs and the negation of each (four adders, two
-message units and 32 more flops), and it forms the first column of a layer
-in one step from the fresh state (two more adders and a third message unit),
-keeping 18 flops of old state and 11 of the last Q besides. Over 400 lanes
-this is about 2,000 adders and 20,000 flops. Reading the sign store and the
-check store one cycle earlier, so that the old message arrives with the
-column, would remove both duplicates without a change in latency.
+The array reads the sign store and the check store a cycle ahead, so the
+old message arrives with its column and the lane forms Q once. The two
+extra adders apply the old message's sign and form the negation of Q, which
+has an adder of its own to keep the negation off the path into the message
+magnitude. The extra flops hold the old check state for the rest of a
+layer, the arriving column and the last Q, as listed in
+``dv/known_issues.txt``.
 
 Layout
 ~~~~~~
@@ -1787,15 +1776,18 @@ kept at a load of 11 to 22. The later parts ran two at a time with
 of the routed design without fill, decap and tap cells, and the area is the
 cells' own area. Run time and peak memory are those of the whole flow
 (``time.log``, summed over a resumed layout's runs). The store group,
-soft-buffer DMA, result writer, gather and row walk runs ran up to three at a
-time with ``PNR_CORES=3``. They and the layer-order ROM's run used the SDC of
-dc4e149, which counted the minimum input delay from the reference register
-and the maximum input delay and the output delays from the ideal clock edge.
-Every other run used the SDC of 59ba27d, which counted every port delay from
-the ideal clock edge. The soft-buffer DMA part's fourth attempt is the only
-run with the current SDC (see Constraints). A row with "after synthesis" gives the cell count of the flow's
-synthesis (macros included), and a slack "after global routing" is that of
-the flow's global-route report, on estimated parasitics.
+result writer, gather and row walk runs and the third attempt at the
+soft-buffer DMA part ran up to three at a time with ``PNR_CORES=3``. They
+and the layer-order ROM's run used the SDC of dc4e149, which counted the
+minimum input delay from the reference register and the maximum input delay
+and the output delays from the ideal clock edge. The soft-buffer DMA part's
+fourth attempt is the only run with the current SDC (see Constraints), and
+every other run used the SDC of 59ba27d, which counted every port delay from
+the ideal clock edge. A result that names older RTL marks a part whose RTL
+has changed since its run. A row with "after synthesis" gives the cell count
+of the flow's synthesis (macros included), and a slack "after global
+routing" is that of the flow's global-route report, on estimated
+parasitics.
 
 .. list-table::
    :header-rows: 1
@@ -1843,7 +1835,7 @@ the flow's global-route report, on estimated parasitics.
      - 0
      - 34 min
      - 7.4 GB
-     - passed
+     - passed (RTL before the per-group select registers)
    * - ``sx_np_group_part``
      - 25,861
      - 4
@@ -1877,7 +1869,7 @@ the flow's global-route report, on estimated parasitics.
      - 0
      - 109 min
      - 5.5 GB
-     - passed
+     - passed (RTL before the first-gap encoders of the gapped orders)
    * - ``sx_out_sender_part``
      - 9,564
      - 4
@@ -1899,7 +1891,7 @@ the flow's global-route report, on estimated parasitics.
      - 0
      - 47 min
      - 5.7 GB
-     - passed
+     - passed (RTL before the packet-taken flags of the handle rule)
    * - ``sx_raterec_setup``
      - 5,023
      - 0
@@ -1932,7 +1924,7 @@ the flow's global-route report, on estimated parasitics.
      - 0
      - 61 min
      - 8.9 GB
-     - passed
+     - passed (RTL before the buffer pointer copies of each macro row)
    * - ``sx_llr_intake_part``
      - 20,626
      - 0
@@ -1976,7 +1968,7 @@ the flow's global-route report, on estimated parasitics.
      - 0
      - 53 min
      - 7.0 GB
-     - passed
+     - passed (RTL before the registered intake-buffer RAM slices)
    * - ``sx_harq_stage_part``
      - 21,522
      - 0
@@ -1989,16 +1981,17 @@ the flow's global-route report, on estimated parasitics.
      - 6.7 GB
      - passed
    * - ``sx_sb_dma_part``
-     - 21,463
+     - 22,281
      - 24
-     - 2,805 and 6,742 of macros
-     - 37,112
-     - 289.7 / 456.3
-     - 44.4 / -6.6
+     - 2,873 and 6,742 of macros
+     - not recorded
+     - 265.6 / 443.9
+     - 80.7 / 18.6
      - 0
-     - 64 min (6 min and 6 min for the first two attempts)
-     - 14.2 GB
-     - failed hold at BC (third attempt)
+     - 170.8 min over two runs
+     - 18.25 GB
+     - passed at the fourth attempt (current SDC, 30 ps hold margin, RTL of
+       eda011e, detailed routing resumed after an out-of-memory kill)
    * - ``sx_harq_ctx_part``
      - 17,703
      - 6
@@ -2020,7 +2013,7 @@ the flow's global-route report, on estimated parasitics.
      - 0
      - 30 min
      - 5.4 GB
-     - passed
+     - passed (RTL before the stored beat came straight from the slot RAM)
    * - ``sx_store_group_part``
      - 8,509
      - 10
@@ -2225,11 +2218,11 @@ PNR_STEP=floorplan`` set them in a block of 65.8 by 69.2 µm in the middle of a
 with 12 µm channels between the back-to-back pairs.
 
 The first layout (``make pnr PNR_UNIT=sx_store_group_part PNR_CORES=4``,
-with the SDC of dc4e149, on the RTL of this document) routed every net with no
-router DRC violation in 42 minutes at a peak of 6.1 GB, and meets setup by
-813.6 ps at WC and 1,263.0 ps at BC. It fails hold at BC by 11.6 ps, from a
-test-data register of the scatter (``test_data_q[38]``) into the write data
-of a macro of the group's second RAM part, and holds by 18.3 ps at WC.
+with the SDC of dc4e149) routed every net with no router DRC violation in
+42 minutes at a peak of 6.1 GB, and met setup by 813.6 ps at WC and
+1,263.0 ps at BC. It failed hold at BC by 11.6 ps, from a test-data
+register of the scatter (``test_data_q[38]``) into the write data of a
+macro of the group's second RAM part, and held by 18.3 ps at WC.
 
 The second layout keeps a hold margin of 30 ps in repair
 (``HOLD_SLACK_MARGIN`` in the part's block of ``syn/config.mk``), on the RTL
@@ -2242,15 +2235,15 @@ two runs took 68.5 minutes together, 25 minutes of them in the killed
 routing, at a peak of 5.75 GB.
 
 The layer walk part routed in eight iterations (6,497, 2,494, 2,381, 118, 6,
-1, 1 and 0 violations), which took 89 minutes at a peak of 5.6 GB with the
+1, 1 and 0 violations), which took 89 of the flow's 109 minutes, with the
 machine at a load of about 24. Its worst setup path at WC and BC is the
 priority encode of the highest active row, from the input
 ``active_rows[15]`` to the output ``order_rows[3]``, which has the 600 ps
 that the SDC leaves for a path through the part. In the unit this path runs
 from the code-block register through the order lookup of the layer-order ROM
-to its ``order_base`` register. Its worst hold path at
-BC stays inside the walk, from ``row_valid`` to ``closing``, and the one at
-WC runs from ``rst_n`` to ``row_en``.
+to its ``order_base`` register. Its worst hold path at BC stays inside the
+walk, from ``row_valid`` to ``closing``, and the one at WC runs from
+``rst_n`` to ``row_en``.
 
 The output sender part routed in five iterations (2,382, 335, 118, 6 and 0
 violations), which took 28 minutes at a peak of 4.7 GB. Its worst setup path
@@ -2294,47 +2287,27 @@ peak of 4.7 GB, because it could not meet setup. In the unit this path runs
 from the pass's staging queue to its read pointer, and the plans come from
 the planner's registers, so the part now holds both (see Layout parts).
 
-The soft-buffer DMA part stopped in clock tree synthesis in both attempts.
-In the first, with the shared settings (core 26,710 µm²), the macro placer
-set 13 of the 24 macros in a row along the lower die edge, 4 µm apart,
-with their pins on a long side facing the 4 µm gaps and their clock pins
-next to the die edge. Global placement ended at an overflow of 0.193
-without reaching its routability target, and detailed placement after clock
-tree synthesis found no site for 4 leaf buffers of the macro clock pins in that row (DPL-0036). The
-second attempt, with ``MACRO_PLACE_HALO = 6 6`` and ``CORE_UTILIZATION =
-25`` in the part's block of ``syn/config.mk`` (core 37,404 µm²), placed every
-clock buffer and found no setup violation. The hold repair then found 2,105
-endpoints in violation, the worst at -326.3 ps, nearly all of them bits of
-the read-data register ``r_data`` loaded from the input ``sb_rdata``, and
-stopped at the resizer's buffer limit (RSZ-0060) after 6,408 hold buffers
-with -154.9 ps left. The clock tree balanced the registers against the
-macro clock net, whose sinks lie 277 µm from their buffers on average, which
-is the likely cause of the late register clock. The clock latency itself was
-not reported. Each attempt took 6 minutes. With two attempts made, the part is listed in
-``dv/known_issues.txt``.
+The soft-buffer DMA part passed at its fourth attempt. The first two
+stopped in clock tree synthesis after 6 minutes each. In the first, with the
+shared settings, the macro placer set 13 of the 24 macros in a row along the
+lower die edge, and detailed placement found no site for 4 leaf buffers of
+their clock pins (DPL-0036). The second, with wider macro halos and a core
+at 25 % utilization, found 2,105 endpoints short of hold, nearly all of them
+bits of the read-data register ``r_data`` loaded from the input
+``sb_rdata``, and stopped at the resizer's buffer limit (RSZ-0060) after
+6,408 hold buffers with 154.9 ps still missing.
 
-A third attempt is prepared. Its 24 macros are placed by hand in three rows
-of eight, one RAM row a macro row (``syn/pnr_macro_rows.tcl``), and ``make
-pnr-step PNR_UNIT=sx_sb_dma_part PNR_STEP=floorplan`` set them in a block of
-102.9 by 104.8 µm in the middle of the 195.5 µm die, with 12 µm channels
-between the back-to-back pairs. It ran with the SDC of dc4e149, whose minimum
-input delay carries the part's own clock-tree insertion, so the read data
-``sb_rdata`` no longer arrives about 370 ps ahead of the clock of ``r_data``,
-and with the hold-buffer limit raised to 50 % as in the LLR reader part.
-
-The third attempt ran on the RTL of 1afcf41, in which every row of eight
-slot macros has its own registered enables and addresses. Hold repair added
-232 buffers in clock tree synthesis and 117 after global routing, and the
-router needed seven iterations (4,933, 471, 254, 14, 2, 2 and 0
-violations). Every net is routed with no router DRC violation, and setup
-holds by 289.7 ps at WC and 456.3 ps at BC, on the reset input ``rst_n`` to
-the output ``ctx_wr_err_valid``. Hold holds by 44.4 ps at WC and fails by
-6.6 ps at BC, from a row's registered read enable (``rd_en_q``) to the read
-enable of a slot macro, and by up to 4.2 ps from bits of ``r_data`` to the
-write data of a macro. These registers drive the macro pins through about
-2 ps of wire, and the macro clock pins sit 11 to 22 ps later in the clock
-tree than the registers, against a macro hold time of 50 ps. The run took
-64 minutes at a peak of 14.2 GB, in detailed routing.
+From the third attempt on, the 24 macros are placed by hand in three rows of
+eight, one RAM row a macro row (``syn/pnr_macro_rows.tcl``), in a block of
+102.9 by 104.8 µm in the middle of the 195.5 µm die with 12 µm channels
+between the back-to-back pairs, and the hold-buffer limit is raised to 50 %
+as in the LLR reader part. The third attempt ran on the RTL of 1afcf41, in
+which every row of eight slot macros has its own registered enables and
+addresses, with the SDC of dc4e149. It routed every net with no router DRC
+violation but failed hold at BC by 6.6 ps, from a row's registered read
+enable (``rd_en_q``) to the read enable of a slot macro, whose clock pin sat
+11 to 22 ps later in the clock tree than the register, against a macro hold
+time of 50 ps (64 minutes, 14.2 GB).
 
 The fourth attempt (``make pnr PNR_UNIT=sx_sb_dma_part PNR_CORES=5``, resumed
 once with ``make pnr-resume PNR_CORES=4`` after the kernel's out-of-memory
@@ -2350,10 +2323,10 @@ The part has 22,281 cells (2,873 µm²) and its 24 macros 6,742 µm². The two
 runs took 170.8 minutes with a peak of 18.25 GB, most of it in detailed
 routing beside the test runs of ``.ci/run``.
 
-The result writer part (``sx_out_dma_part``) is prepared in the same way. In
-its floorplan the macro placer set the macros of its beat buffer along three
-edges of the die, most of them with their pins toward the edge, so they are
-placed by hand, now 8 macros in rows of five and three.
+The macros of the result writer part (``sx_out_dma_part``) are placed by
+hand too, 8 macros in rows of five and three, because in its floorplan the
+macro placer set them along three edges of the die, most of them with their
+pins toward the edge.
 
 The result writer part and the gather of the output unit (``sx_out_gather``)
 ran on the RTL of 6d023b3, three cores each, beside the store group part and
@@ -2494,16 +2467,13 @@ The intake gains the tail store of 512 LLRs (4,096 flip-flops) with its own
 row gather, a second 512-bit rotator and its lane masks. Rate recovery
 gains a second read, add and write pipeline, rank word zero of both buffers
 (1,024 flip-flops) with a saturating adder per port, and a third read
-address and a second write source for every RAM bank. The synthesis table
-above predates these changes. After them, ``make synth
-UNITS=sx_rate_recovery`` gave 162,678 cells, 14,000 flops, 64 macros,
+address and a second write source for every RAM bank. The rate recovery row
+of the synthesis table above predates these changes. After them, ``make
+synth UNITS=sx_rate_recovery`` gave 162,678 cells, 14,000 flops, 64 macros,
 36,779 µm², a worst slack of 250.6 ps (from the combiner's ``rd_buffer``
 port through the rank map to a RAM address, now a three-way select) and a
-register slack of 1,495.0 ps. ``make synth UNITS=sx_llr_intake`` gave
-101,519 cells, 13,975 flops, 13,181 µm², a worst slack of 516.1 ps (from
-``runs_tail_ready`` to ``runs_valid``) and a register slack of 1,856.1 ps.
-The intake run was made before the start of the next code block was sized
-from the splitter's registers alone.
+register slack of 1,495.0 ps. The intake row of that table is of the
+present RTL.
 
 Online test access
 ------------------
@@ -2780,7 +2750,8 @@ The leg test adds no data path to the lane slices. The shift network gains
 per group a decode of the leg selects, loads and class overrides, and three
 registers of beat fields, and the sweep engine the stream, its queue of
 pairs in flight and 36 leg signatures of 176 bits. These were counted in the
-RTL only; the units have not been synthesized since.
+RTL, and their cells were not counted apart. Both units hold them in the
+full-core runs of fa0d56a, 9e349be and 1ad0e25.
 
 ``make test-online`` measured a group test grant at 190 to 201 cycles with
 its legs, against about 105 without, and a sweep of an idle decoder at
@@ -2810,8 +2781,8 @@ XOR gates in front of the response register. ``make synth
 UNITS="sx_np_lane sx_online_test"`` gave the lane 1,605 cells, 123
 flip-flops and 311.6 ps of slack, and ``sx_online_test`` 13,163 cells, 47,616
 ROM bits and 999.2 ps of slack, against 13,202 cells and 44,672 ROM bits
-before the change. The lane before the change and the array after it were
-not synthesized.
+before the change. The lane before the change was not synthesized, and the
+array after it is in the runs given below.
 
 The column test grew from 96 to 288 beats, so a grant is about 190 cycles
 longer. In ``make test-faults`` (``sweep_load/sweep_time``) a sweep of the
@@ -2834,8 +2805,9 @@ iterations a job in ``sweep_load/sweep_time`` (73.9 % with eleven), and
 46,185 cycles at 75.7 % on the RTL with the registered Q RAM writes. In
 ``make test-online`` (``sweep_time_75_load``, with code blocks of 1,400 to
 4,200 cycles in place of 1,200 to 3,600) the longest sweep at load takes
-77,460 cycles at 75.1 % decoder load. Neither the array nor
-``sx_online_test`` has been synthesized since the change.
+77,460 cycles at 75.1 % decoder load. The array and ``sx_online_test`` with
+the store step are in the full-core runs of 1ad0e25, and the array alone in
+``make synth UNIT=sx_np_top`` (see Macro fan-out).
 
 Fault simulation
 ~~~~~~~~~~~~~~~~
@@ -2937,8 +2909,8 @@ lane 3 of group 17 are alike, 264 in the lane and 179 in the slice):
 Earlier figures, all on lane 9 of group 5 with the QN pins in the netlist
 and every output compared during the whole test window: 60.89 % with the
 column test alone and 68.76 % with the leg test, on the lane before its last
-change on main (9,348 collapsed faults), and 69.44 %, then 69.40 % with the
-bank step, on the lane as merged (7,788 collapsed faults). In those
+change (9,348 collapsed faults), and 69.44 %, then 69.40 % with the bank
+step, on the lane as merged (7,788 collapsed faults). In those
 recordings ``store_state`` and ``parity`` depended in every cycle on the
 state from before the recording and were never compared.
 
@@ -2947,22 +2919,22 @@ Not run
 
 These checks of the layout were not run or have no result:
 
-- Eighteen layouts pass ``make pnr``: ``sx_online_test``, the
-  node-processor lane, the shift group part, the layer walk part, the
-  output sender part, the job delivery part, the job calculator part, the
-  job setup and the four-lane accumulation part of ``sx_rate_recovery``, the
-  HARQ planner, column staging, context table and combine pass parts, the
-  intake part, the lookaside front part and the LLR reader part, and the
-  node-processor group part at its third attempt. The store group part,
-  the result writer part and the row walk part pass with the SDC of
-  dc4e149, and the soft-buffer DMA part at its fourth attempt with the
-  current SDC. The store bank part has not finished.
-- Only the soft-buffer DMA part has run with the current SDC. The store group, result writer,
-  gather and row walk parts passed with the SDC of dc4e149, whose maximum
-  input delay and output delays were counted from the ideal clock edge, and
-  every other passing layout with the SDC of 59ba27d, whose port delays were
-  all counted from it. The setup and hold slack of their port paths under
-  the current SDC has not been measured.
+- Twenty-two layouts pass ``make pnr``. Seventeen ran with the SDC of
+  59ba27d: ``sx_online_test``, the node-processor lane, the shift group
+  part, the layer walk part, the output sender part, the job delivery part,
+  the job calculator part, the job setup and the four-lane accumulation
+  part of ``sx_rate_recovery``, the HARQ planner, column staging, context
+  table and combine pass parts, the intake part, the lookaside front part
+  and the LLR reader part, and the node-processor group part at its third
+  attempt. Four ran with the SDC of dc4e149: the store group part, the
+  result writer part, the gather and the row walk part. The soft-buffer DMA
+  part passes at its fourth attempt with the current SDC. The store bank
+  part has not finished.
+- Only the soft-buffer DMA part has run with the current SDC. The SDC of
+  dc4e149 counted the maximum input delay and the output delays from the
+  ideal clock edge, and that of 59ba27d every port delay. The setup and
+  hold slack of the other layouts' port paths under the current SDC has
+  not been measured.
 - The accumulation part at 16 lanes a word is prepared (synthesis by the
   flow) but has not been laid out, because the killed layouts were resumed
   first and a full-core synthesis then held the shared machine to one
@@ -2982,15 +2954,19 @@ These checks of the layout were not run or have no result:
   slow library that is read first. The BC figures of paths through these
   cells have not been checked apart from the rest.
 - The full core and the lookaside top are synthesized and timed only
-  hierarchically, before placement, where both meet the clock on fa0d56a
-  (493.1 ps for the inline top and 19.9 ps for the lookaside top, see
-  above). The flattened full core and the flattened array (``sx_np_top``)
-  have not finished synthesis.
+  hierarchically, before placement, where both meet the clock on 1ad0e25
+  (514.8 ps for the inline top and 19.9 ps for the lookaside top, see the
+  README). Neither has been synthesized on the present RTL. The flattened
+  full core and the flattened array (``sx_np_top``) have not finished
+  synthesis.
 - The gate-level runs of ``make gls`` (see the testbench document) are
   zero-delay and check the netlist of the inline top at its ports only.
-  The decode and the reset-from-X check pass on the netlists of aa88944
-  and fa0d56a. No netlist of the lookaside top has been simulated,
-  and no netlist has been simulated with delays. The platform's Verilog
+  The decode passes on the netlists of aa88944, fa0d56a, 9e349be and
+  1ad0e25, and the reset-from-X check on those of aa88944, fa0d56a and
+  1ad0e25. The netlist of 1ad0e25 lacks the later changes to the dispatch,
+  the epoch manager and the intake, and no netlist of the present RTL has
+  been simulated. No netlist of the lookaside top has been simulated, and
+  no netlist has been simulated with delays. The platform's Verilog
   model of ``fakeregfile_128x64`` has the ports of a single-port RAM
   (``addr_in``, ``we_in``, ``rd_out``), not those of its LEF and Liberty
   views, so the runs use models of both macros written for them in
