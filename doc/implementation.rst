@@ -1781,8 +1781,8 @@ soft-buffer DMA part ran up to three at a time with ``PNR_CORES=3``. They
 and the layer-order ROM's run used the SDC of dc4e149, which counted the
 minimum input delay from the reference register and the maximum input delay
 and the output delays from the ideal clock edge. The soft-buffer DMA part's
-fourth attempt is the only run with the current SDC (see Constraints), and
-every other run used the SDC of 59ba27d, which counted every port delay from
+fourth attempt, ``sx_online_test`` and the intake part ran with the current
+SDC (see Constraints), and every other run used the SDC of 59ba27d, which counted every port delay from
 the ideal clock edge. A result that names older RTL marks a part whose RTL
 has changed since its run. A row with "after synthesis" gives the cell count
 of the flow's synthesis (macros included), and a slack "after global
@@ -1804,16 +1804,16 @@ parasitics.
      - Peak memory
      - Result
    * - ``sx_online_test``
-     - 13,157
+     - 14,536
      - 0
-     - 1,708
-     - 4,793
-     - 1,138.6 / 1,481.1
-     - 33.4 / 48.9
+     - 1,850
+     - 5,244
+     - 1,070.2 / 1,450.4
+     - 95.6 / 45.7
      - 0
-     - 48 min
-     - 6.2 GB
-     - passed
+     - 14.9 min
+     - 7.09 GB
+     - passed (current SDC, RTL of 7da1c2f)
    * - ``sx_np_lane``
      - 1,702
      - 0
@@ -1926,16 +1926,16 @@ parasitics.
      - 8.9 GB
      - passed (RTL before the buffer pointer copies of each macro row)
    * - ``sx_llr_intake_part``
-     - 20,626
+     - 23,071
      - 0
-     - 2,664
-     - 10,482
-     - 367.5 / 483.3
-     - 56.6 / 46.5
+     - 3,054
+     - 12,141
+     - 412.6 / 517.0
+     - 91.7 / 42.7
      - 0
-     - 61 min
-     - 8.18 GB
-     - passed
+     - 24.8 min
+     - 10.82 GB
+     - passed (current SDC, RTL of 7da1c2f)
    * - ``sx_harq_plan_part``
      - 14,599
      - 0
@@ -2111,20 +2111,20 @@ from ``rst_n`` to ``host_rready``. The worst hold path at BC runs from the
 read pointer to the read address of a beat-buffer macro, and at WC from
 ``job_addr[6]`` into the job queue.
 
-The first layout of the intake part, at 35 % utilization (core 7,479 µm²),
-was killed the same way in the third optimization iteration of detailed
-routing, with 295 violations left at 90 % of it, after 2 h 32 min at a peak
-of 7.6 GB. The second ran with a core at 25 % utilization and a place
-density of 0.40 (core 10,482 µm²), set in the part's own block of
-``syn/config.mk``, with three cores under a reservation of 11 GB. Global
-routing then used 13.4 % of the routing resources with no overflow, and the
-router finished in seven iterations (6,385, 960, 691, 18, 2, 2 and 0
-violations) and 34 minutes, at a peak of 8,374 MB in the router's log. Its
-worst setup path at both corners runs from the input ``rst_n`` to the output
-``llr_in_tready``, a path through the part with 600 ps of budget. Its worst hold path at WC runs
-from the input ``llr_in_bits[61]`` into the beat FIFO, and the one at BC
-stays inside the intake, from the lane count of a partial last chunk
-(``tail``) into the chunk metadata of ``sx_intake_chunks``.
+The intake part runs with a core at 25 % utilization and a place density
+of 0.40, set in its own block of ``syn/config.mk``, because a layout at
+35 % utilization still had 295 violations in the third optimization
+iteration of detailed routing after 2 h 32 min. On the present RTL, with the
+eight-beat FIFO in two slices and the count of packets of jobs that are not
+decoded, it was laid out with eight cores beside testbench builds but no
+other layout or synthesis (``make pnr PNR_UNIT=sx_llr_intake_part
+PNR_CORES=8``). The router finished in five iterations (6,976, 1,193, 781,
+18 and 0 violations) and 12.8 minutes, at a peak of 10.8 GB. Its worst setup
+path at both corners runs from the input ``rst_n`` to the output
+``llr_in_tready``, a path through the part with 600 ps of budget. Its worst
+hold path at both corners stays inside the intake, from a read pointer of
+the beat FIFO's lower slice (``u_beat_fifo_low.rd_ptr[2]``) into a register
+behind the FIFO.
 
 The HARQ planner part and the rate recovery's job setup pass with every net
 routed.
@@ -2138,13 +2138,17 @@ from the combiner's ``rd_buffer`` port through the valid-flag lookup into
 stages of the 64-lane module, so their paths are shorter than in the
 product.
 
-``sx_online_test`` has every net routed. The router needed five iterations
-(4,160, 617, 440, 2 and 0 violations) and 38 minutes, at a peak of 6.2 GB.
-Its worst setup path at WC runs from the sweep's bank step register
-(``u_sweep.u_bank.step[0]``) to the output ``sweep_bank_load_data[131]``,
-and its worst hold path at WC from the input ``lane_test_resp_data[65]`` into
-the sweep's signature register. The flow's own final report gives the same WC setup
-slack (1,138.56 ps).
+``sx_online_test`` was laid out on the present RTL, with the epoch
+manager's closing terms and the 322-beat group test, on eight cores after
+the intake part's detailed routing had ended and beside the synthesis of
+the inline top (``make pnr PNR_UNIT=sx_online_test PNR_CORES=8``). It has every net routed after seven
+router iterations (4,809, 851, 578, 3, 1, 1 and 0 violations) in 9.1
+minutes, at a peak of 7.1 GB. Its worst setup path at WC runs from the input
+``lane_test_resp_valid`` into the group test's beat source register
+(``u_sweep.lane_test.next_beat_source[3]``), and at BC from ``rst_n`` into
+the repair map. Its worst hold path at both corners runs inside the epoch
+manager, from the open epoch's number into the oldest-epoch register
+(``u_epochs.oldest[7]``).
 
 The node-processor lane was laid out again on the current RTL, with two
 cores beside two other layouts at a load of about 17. It routed in four
@@ -2919,18 +2923,18 @@ Not run
 
 These checks of the layout were not run or have no result:
 
-- Twenty-two layouts pass ``make pnr``. Seventeen ran with the SDC of
-  59ba27d: ``sx_online_test``, the node-processor lane, the shift group
-  part, the layer walk part, the output sender part, the job delivery part,
-  the job calculator part, the job setup and the four-lane accumulation
-  part of ``sx_rate_recovery``, the HARQ planner, column staging, context
-  table and combine pass parts, the intake part, the lookaside front part
-  and the LLR reader part, and the node-processor group part at its third
-  attempt. Four ran with the SDC of dc4e149: the store group part, the
-  result writer part, the gather and the row walk part. The soft-buffer DMA
-  part passes at its fourth attempt with the current SDC. The store bank
-  part has not finished.
-- Only the soft-buffer DMA part has run with the current SDC. The SDC of
+- Twenty-two layouts pass ``make pnr``. Fifteen ran with the SDC of
+  59ba27d: the node-processor lane, the shift group part, the layer walk
+  part, the output sender part, the job delivery part, the job calculator
+  part, the job setup and the four-lane accumulation part of
+  ``sx_rate_recovery``, the HARQ planner, column staging, context table and
+  combine pass parts, the lookaside front part and the LLR reader part, and
+  the node-processor group part at its third attempt. Four ran with the SDC
+  of dc4e149: the store group part, the result writer part, the gather and
+  the row walk part. Three ran with the current SDC: ``sx_online_test`` and
+  the intake part on the present RTL, and the soft-buffer DMA part at its
+  fourth attempt. The store bank part has not finished.
+- Only three layouts have run with the current SDC. The SDC of
   dc4e149 counted the maximum input delay and the output delays from the
   ideal clock edge, and that of 59ba27d every port delay. The setup and
   hold slack of the other layouts' port paths under the current SDC has

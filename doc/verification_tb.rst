@@ -1413,10 +1413,14 @@ new data is not broken down. With CTRL.ENABLE set from the start
 (``make test-lookaside-top-long``, ``intake/stream``), the block read
 descriptors 0 to 7 in two bursts at cycle 61 and descriptors 8 to 11 one at
 a time from cycle 279, 15 cycles apart. Jobs 0 to 8 ran in epoch 0 although
-EPOCH_JOBS is 12, and job 9, the rv 2 retransmission on slot 3, ran in
-epoch 1 and reached the core only after epoch 0 committed, so the six
-retransmissions took 23,531 cycles (38.51). New data is not affected
-(63.74). This was the cause of the earlier figure of 38.51.
+EPOCH_JOBS is 12, because the core found its queue empty after job 8, and
+job 9, the rv 2 retransmission on slot 3, ran in epoch 1 and reached the
+core only after epoch 0 committed. Epoch 0 drained at about cycle 22,700
+while the sweep started after SWEEP_FORCE busy cycles still ran, so the
+commit waited for the idle sweep that followed it (cycle 43,463), and the
+six retransmissions took 35,850 cycles (25.28). New data runs in one epoch
+and reaches 63.92, the reader offering no beat in 12 cycles of job 0's
+packet.
 
 The lane-fault and rejected-entry figures below come from ``make
 test-lookaside-top`` on the build with the shared injector, at a load
