@@ -1781,8 +1781,8 @@ soft-buffer DMA part ran up to three at a time with ``PNR_CORES=3``. They
 and the layer-order ROM's run used the SDC of dc4e149, which counted the
 minimum input delay from the reference register and the maximum input delay
 and the output delays from the ideal clock edge. The soft-buffer DMA part's
-fourth attempt, ``sx_online_test`` and the intake part ran with the current
-SDC (see Constraints), and every other run used the SDC of 59ba27d, which counted every port delay from
+fourth attempt, ``sx_online_test``, the intake part, the shift group part
+and the job delivery part ran with the current SDC (see Constraints), and every other run used the SDC of 59ba27d, which counted every port delay from
 the ideal clock edge. A result that names older RTL marks a part whose RTL
 has changed since its run. A row with "after synthesis" gives the cell count
 of the flow's synthesis (macros included), and a slack "after global
@@ -1826,16 +1826,16 @@ parasitics.
      - 1.56 GB
      - passed
    * - ``sx_shift_group_part``
-     - 9,525
+     - 9,302
      - 0
-     - 1,226
-     - 3,436
-     - 1,066.6 / 1,452.0
-     - 50.5 / 75.6
+     - 1,185
+     - 3,311
+     - 969.3 / 1,349.5
+     - 149.7 / 70.9
      - 0
-     - 34 min
-     - 7.4 GB
-     - passed (RTL before the per-group select registers)
+     - 13.4 min
+     - 5.11 GB
+     - passed (current SDC, RTL of 7da1c2f)
    * - ``sx_np_group_part``
      - 25,861
      - 4
@@ -1882,16 +1882,16 @@ parasitics.
      - 4.6 GB
      - passed
    * - ``sx_front_deliver_part``
-     - 12,777
+     - 11,048
      - 6
-     - 1,709 and 1,685 of macros
-     - 8,737
-     - 1,342.3 / 1,562.5
-     - 46.5 / 51.6
+     - 1,590 and 1,685 of macros
+     - 8,783
+     - 1,174.3 / 1,494.6
+     - 104.2 / 40.6
      - 0
-     - 47 min
-     - 5.7 GB
-     - passed (RTL before the packet-taken flags of the handle rule)
+     - 46.3 min
+     - 6.45 GB
+     - passed (current SDC, RTL of 7da1c2f)
    * - ``sx_raterec_setup``
      - 5,023
      - 0
@@ -2158,14 +2158,17 @@ through the lane from the input ``store_slot[0]`` to the output
 path at BC stays inside the lane, from ``q_value[5]`` to ``last_q[5]``. The
 earlier layout, on an older RTL, had 1,542 cells.
 
-The shift group part has every net routed after seven router iterations
-(4,335, 999, 755, 25, 7, 7 and 0 violations), which took 26 minutes at a
-peak of 7.4 GB. Its worst setup path at WC runs from the input ``inject``
-into a first-stage register of lane 2, and its worst hold path at WC from
-the input ``test_data_late[130]`` into a second-stage register of lane 13.
-Its 16 lanes map to 9,525 cells, or 595 a lane, against 924 a lane for the
-whole network in the full-core synthesis, which also holds the repair map
-decode and the per-group select registers that the part leaves out.
+The shift group part was laid out on the present RTL with the current SDC
+(``make pnr PNR_UNIT=sx_shift_group_part PNR_CORES=6``, beside the
+synthesis of the inline top and testbench builds). It has every net routed
+after seven router iterations (4,194, 1,009, 857, 50, 3, 3 and 0
+violations), which took 9.2 minutes. Its worst setup path at both corners
+runs from the input ``high_far_class[0]`` into a level register of a slice,
+and its worst hold path at both corners stays inside lane 12, from a level
+register into the slice's output register. Its 16 lanes map to 9,302 cells,
+or 581 a lane, against 638 a lane for the whole network in the full-core
+synthesis of 1ad0e25, which also holds the repair map decode and the
+per-group select registers that the part leaves out.
 
 The node-processor group part was placed, clock-tree built and globally
 routed. The flow's global-route report gives a worst setup slack of
@@ -2258,10 +2261,14 @@ message queue. Its worst hold paths end at the payload buffer macros, from
 the input ``payload_wdata[80]`` at WC and from the sender's ``read_beat``
 register at BC.
 
-The job delivery part routed in seven iterations, starting from 3,756
-violations, in 47 minutes at a peak of 5.7 GB, and meets timing at both
-corners with every net routed. Its worst setup path runs from a ``taken``
-register to the output ``taken_all``.
+The job delivery part was laid out on the present RTL with the current SDC
+(``make pnr PNR_UNIT=sx_front_deliver_part PNR_CORES=6``, beside the
+synthesis of the inline top and testbench builds). It routed in seven
+iterations (3,002, 366, 211, 3, 1, 1 and 0 violations) in 24.4 minutes, and
+meets timing at both corners with every net routed. Its worst setup path at
+both corners runs from the input ``dispatch_handle[2]`` into the job table's
+registers, its worst hold path at WC from a reject code register to itself,
+and at BC from a link register (``next``) into a job table macro.
 
 The job calculator part ran with two cores under a reservation of 8 GB, with
 the shared settings. It routed in four iterations (1,592, 167, 90 and 0
@@ -2923,18 +2930,18 @@ Not run
 
 These checks of the layout were not run or have no result:
 
-- Twenty-two layouts pass ``make pnr``. Fifteen ran with the SDC of
-  59ba27d: the node-processor lane, the shift group part, the layer walk
-  part, the output sender part, the job delivery part, the job calculator
-  part, the job setup and the four-lane accumulation part of
-  ``sx_rate_recovery``, the HARQ planner, column staging, context table and
-  combine pass parts, the lookaside front part and the LLR reader part, and
-  the node-processor group part at its third attempt. Four ran with the SDC
-  of dc4e149: the store group part, the result writer part, the gather and
-  the row walk part. Three ran with the current SDC: ``sx_online_test`` and
-  the intake part on the present RTL, and the soft-buffer DMA part at its
-  fourth attempt. The store bank part has not finished.
-- Only three layouts have run with the current SDC. The SDC of
+- Twenty-two layouts pass ``make pnr``. Thirteen ran with the SDC of
+  59ba27d: the node-processor lane, the layer walk part, the output sender
+  part, the job calculator part, the job setup and the four-lane
+  accumulation part of ``sx_rate_recovery``, the HARQ planner, column
+  staging, context table and combine pass parts, the lookaside front part
+  and the LLR reader part, and the node-processor group part at its third
+  attempt. Four ran with the SDC of dc4e149: the store group part, the
+  result writer part, the gather and the row walk part. Five ran with the
+  current SDC: ``sx_online_test``, the intake part, the shift group part and
+  the job delivery part on the present RTL, and the soft-buffer DMA part at
+  its fourth attempt. The store bank part has not finished.
+- Only five layouts have run with the current SDC. The SDC of
   dc4e149 counted the maximum input delay and the output delays from the
   ideal clock edge, and that of 59ba27d every port delay. The setup and
   hold slack of the other layouts' port paths under the current SDC has

@@ -472,16 +472,16 @@ have not been laid out again with the current SDC.
 | `sx_online_test` | the whole unit | 14,536 | 0 | 1,850 / 0 | 1,070.2 / 1,450.4 | 95.6 / 45.7 | 0 | 14.9 min, 7.09 GB | passes (current SDC, RTL of 7da1c2f) |
 | `sx_np_lane` | 1 of the 400 lanes of `sx_np_array` | 1,702 | 0 | 209 / 0 | 254.1 / 444.9 | 54.3 / 34.9 | 0 | 12 min, 1.6 GB | passes |
 | `sx_np_group_part` | 1 of the 25 groups of `sx_np_array` with its share of the check store | 25,861 | 4 | 3,107 / 6,224 | 52.0 / 348.5 | 73.2 / 33.5 | 0 | 156 min, 13.1 GB | passes (third attempt with `PNR_CORES=6`, no other layout or full-core synthesis beside it; earlier SDC) |
-| `sx_shift_group_part` | 1 of the 25 groups of `sx_shift_network` | 9,525 | 0 | 1,226 / 0 | 1,066.6 / 1,452.0 | 50.5 / 75.6 | 0 | 34 min, 7.4 GB | passes (RTL before the per-group select registers) |
+| `sx_shift_group_part` | 1 of the 25 groups of `sx_shift_network` | 9,302 | 0 | 1,185 / 0 | 969.3 / 1,349.5 | 149.7 / 70.9 | 0 | 13.4 min, 5.11 GB | passes (current SDC, RTL of 7da1c2f) |
 | `sx_store_bank_part` | 1 of the 2 banks of `sx_llr_store` | 18,997 | 126 | not reached | not reached | not reached | not reached | 50 min and 81 min | stopped twice in detailed placement |
 | `sx_store_group_part` | 1 of the 13 macro groups of a bank of `sx_llr_store`, with its share of the scatter | 8,509 | 10 | 807 / 2,809 | 816.5 / 1,266.1 | 30.1 / 5.7 | 0 | 68.5 min over two runs, 5.75 GB | passes (second attempt, 30 ps hold margin, RTL of 6d023b3; detailed routing resumed once after an out-of-memory kill) |
-| `sx_seq_walk_part` | the layer walk and base-graph ROM of `sx_layer_seq` | 8,358 | 0 | 939 / 0 | 75.9 / 362.2 | 73.0 / 48.4 | 0 | 109 min, 5.5 GB | passes |
+| `sx_seq_walk_part` | the layer walk and base-graph ROM of `sx_layer_seq` | 8,358 | 0 | 939 / 0 | 75.9 / 362.2 | 73.0 / 48.4 | 0 | 109 min, 5.5 GB | passes (RTL before the first-gap encoders of the gapped orders) |
 | `sx_out_sender_part` | the sender and payload buffer of `sx_crc_output` | 9,564 | 4 | 1,293 / 1,124 | 114.2 / 378.1 | 20.0 / 7.0 | 0 | 45 min, 4.6 GB | passes |
-| `sx_front_deliver_part` | the job delivery and job table of `sx_job_front` | 12,777 | 6 | 1,709 / 1,685 | 1,342.3 / 1,562.5 | 46.5 / 51.6 | 0 | 47 min, 5.7 GB | passes |
+| `sx_front_deliver_part` | the job delivery and job table of `sx_job_front` | 11,048 | 6 | 1,590 / 1,685 | 1,174.3 / 1,494.6 | 104.2 / 40.6 | 0 | 46.3 min, 6.45 GB | passes (current SDC, RTL of 7da1c2f) |
 | `sx_front_calc_part` | the first three stages of the job calculator of `sx_job_front` | 6,889 | 0 | 1,038 / 0 | 1,354.9 / 1,590.3 | 59.7 / 44.9 | 0 | 17 min, 3.0 GB | passes |
 | `sx_llr_intake_part` | `sx_llr_intake` with one of its eight LLR bit planes | 23,071 | 0 | 3,054 / 0 | 412.6 / 517.0 | 91.7 / 42.7 | 0 | 24.8 min, 10.82 GB | passes (current SDC, RTL of 7da1c2f, 25 % utilization) |
 | `sx_raterec_setup` | the job setup of `sx_rate_recovery` | 5,023 | 0 | 758 / 0 | 1,426.9 / 1,630.5 | 55.1 / 26.6 | 0 | 28 min, 4.9 GB | passes |
-| `sx_raterec_accum_part` | the accumulation of `sx_rate_recovery` at 4 lanes a word (`WORD_LANES`, 64 in the product) | 17,927 | 8 | 2,149 / 2,247 | 477.3 / 1,194.6 | 46.7 / 19.9 | 0 | 53 min, 7.0 GB | passes (the part at 4 lanes, before 16) |
+| `sx_raterec_accum_part` | the accumulation of `sx_rate_recovery` at 4 lanes a word (`WORD_LANES`, 64 in the product) | 17,927 | 8 | 2,149 / 2,247 | 477.3 / 1,194.6 | 46.7 / 19.9 | 0 | 53 min, 7.0 GB | passes (the part at 4 lanes, before 16, RTL before the registered intake-buffer RAM slices) |
 | `sx_raterec_accum_part` | the accumulation at 16 lanes a word, with four of the six mux stages of its rotates | 41,667 after synthesis | 16 | not run | not run | not run | not run | not run | prepared, not run, expected to need more than two hours and more memory than was free |
 | `sx_raterec_walk_part` | the job setup and row walk of `sx_rate_recovery`, with a registered stand-in for the accumulation | 16,669 | 0 | 2,513 / 0 | 69.3 / 952.6 | 55.9 / 24.3 | 0 | 30.6 min, 6.36 GB | passes (RTL of 6d023b3) |
 | `sx_harq_plan_part` | the planner of `sx_harq_combiner` | 14,599 | 0 | 2,248 / 0 | 246.1 / 438.4 | 30.7 / 47.3 | 0 | 51 min, 5.8 GB | passes |
@@ -490,7 +490,7 @@ have not been laid out again with the current SDC.
 | `sx_harq_pass_part` | the combine pass of `sx_harq_combiner`, 16 of its 64 LLR lanes | 14,624 | 0 | 1,993 / 0 | 42.6 / 336.7 | 23.2 / 31.0 | 0 | 30 min, 5.4 GB | passes (RTL before the stored beat came straight from the slot RAM) |
 | `sx_sb_dma_part` | the whole soft-buffer DMA of `sx_harq_combiner` | 22,281 | 24 | 2,873 / 6,742 | 265.6 / 443.9 | 80.7 / 18.6 | 0 | 170.8 min over two runs, 18.25 GB | passes (fourth attempt, current SDC, 30 ps hold margin, macros placed by hand, RTL of eda011e; detailed routing resumed once after an out-of-memory kill) |
 | `sx_lookaside_front_part` | `sx_front_ring_regs`, `sx_front_ring` and `sx_host_arbiter` of the lookaside top | 13,708 | 0 | 1,921 / 0 | 16.2 / 323.1 | 38.3 / 48.3 | 0 | 35 min, 5.5 GB | passes (second attempt, 30 % utilization, 50 ps repair margin) |
-| `sx_intake_dma_part` | `sx_intake_dma` with a job queue of 8 | 20,345 | 16 | 2,452 / 4,494 | 442.0 / 529.2 | 48.5 / 8.4 | 0 | 61 min, 8.9 GB | passes (second attempt, hold-buffer limit raised to 50 %) |
+| `sx_intake_dma_part` | `sx_intake_dma` with a job queue of 8 | 20,345 | 16 | 2,452 / 4,494 | 442.0 / 529.2 | 48.5 / 8.4 | 0 | 61 min, 8.9 GB | passes (second attempt, hold-buffer limit raised to 50 %, RTL before the buffer pointer copies of each macro row) |
 | `sx_out_dma_part` | `sx_out_dma` with 4 queued jobs, completion slots and bursts | 24,849 | 8 | 3,501 / 2,247 | 220.6 / 428.8 | 62.5 / 0.3 | 0 | 108.3 min over two runs (about 23 min of it paused), 9.52 GB | passes (macros placed by hand, RTL of 6d023b3; detailed routing resumed after an out-of-memory kill) |
 | `sx_out_gather` | the gather of `sx_crc_output`, whole | 22,075 | 0 | 3,172 / 0 | 1,427.6 / 1,601.9 | 97.3 / 41.7 | 0 | 129.5 min over two runs, 9.44 GB | passes (RTL of 6d023b3; detailed routing resumed after an out-of-memory kill) |
 | `sx_layer_rom` | the layer-order ROM of `sx_layer_seq`, whole | 24,677 placed | 0 | 2,575 / 0 | 644.6 after global routing | no violation after global routing | 28,749 after the first router iteration | 31 min, 8.6 GB, stopped in detailed routing | first attempt (RTL of 6d023b3, 34 % utilization), stopped at the end of the session in its second router iteration; next step a lower utilization and placement density, as for the intake part |
@@ -687,11 +687,13 @@ summary:
   RTL passed. The line now widens the bit through a concatenation. The rest
   of the RTL was searched only for casts of a one-bit select, and the
   gate-level decode is the check that would find another such difference.
-- Layout (`make pnr`): fifteen runs pass with the SDC of 59ba27d, four
-  with the SDC of dc4e149, and three with the current SDC, whose port delays
-  all carry the clock tree's insertion delay: the online test unit and the
-  intake part on the present RTL, and the soft-buffer DMA part at its fourth
-  attempt. The other parts have not been laid out again with it, so their
+- Layout (`make pnr`): thirteen runs pass with the SDC of 59ba27d, four
+  with the SDC of dc4e149, and five with the current SDC, whose port delays
+  all carry the clock tree's insertion delay: the online test unit, the
+  intake part, the shift group part and the job delivery part on the
+  present RTL, and the soft-buffer DMA part at its fourth attempt. The layer
+  walk, LLR reader and four-lane accumulation parts ran on RTL that has
+  changed since (see the layout table). The other parts have not been laid out again with it, so their
   port-path slacks under it are not measured: the runs with the SDC of
   dc4e149 allowed an input setup path 1,800 ps plus the insertion delay.
   The node-processor group part
