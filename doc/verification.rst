@@ -597,38 +597,40 @@ generation, and its runs took 70, 81 and 70 s. On 6d023b3, beside the
 lookaside soak, ``make test-soak-short SOAK_SHORT_JOBS=2`` passed all three
 runs in 155 s of wall time, and they took 80, 95 and 67 s.
 
-``make test-soak-inline`` was run on the whole inline list on the RTL of
-6d023b3, where a handle stays in use until the LLR intake has taken its job's
-whole packet. All 60 runs passed, with 3,909 jobs and 4,154 code blocks in
-their cases, counted once per case. No result was compared wrong, no run hung
-and no push waited past its retry limit. The target ran as written with
-``SOAK_JOBS=2`` and took 7,044 s of wall time: 6 minutes for the testbench
-build, 11 minutes for case generation and 100 minutes for the runs, which
-took 57 to 532 s each (12,368 s between them). The load average of the
-machine was 8 to 36 from other work, and the lookaside target ran beside it
-on one worker. ``soak1116/shift_limited/mixed2``, which was stopped after
-797 s without a result on the RTL before the handle rule, passed in 64 s.
+``make test-soak-inline`` was run on the whole inline list on 0d2ece6,
+whose RTL is the present RTL. All 60 runs passed, with 3,909 jobs and 4,154
+code blocks in their cases, counted once per case. No result was compared
+wrong, no run hung and no push waited past its retry limit. The target ran
+with ``SOAK_JOBS=3`` and took 3,187 s of wall time: 193 s for the testbench
+build, 170 s for case generation and 47 minutes for the runs, which took 69
+to 358 s each (8,237 s between them), at a load average of 12 to 23 from a
+layout and a synthesis beside it. ``soak1116/shift_limited/mixed2``, which
+was stopped after 797 s without a result on the RTL before the handle rule,
+passed in 95 s.
 
-39 runs had aborts, 48 in all. 144 pushes were refused (828 refused writes
-of JOB_PUSH), 132 of them while the cancelled job in the handle still had its
+39 runs had aborts, 48 in all. 134 pushes were refused (810 refused writes
+of JOB_PUSH), 123 of them while the cancelled job in the handle still had its
 packet on ``s_llr``, and the longest was taken 1,017 cycles after its first
 refusal. No push was taken while the job that held the handle before still
-had its packet on ``s_llr``. On the RTL before the handle rule, 59 runs of the
-same list took 291 such pushes, which the interface allowed then.
+had its packet on ``s_llr``. Some runs with a push limit still had refused
+pushes (2 in ``soak1114/spare_limited/mixed0`` and up to 8 in the
+``soak1119/half_limited`` runs, which abort twice). Their cause was not
+traced.
 
 ``make test-soak-lookaside`` was run on the whole lookaside list on the same
-RTL, with the host model that takes completion entries while it waits for
-RING_TAIL after an abort entry. All 40 runs passed, with 2,532 jobs and 2,778
-code blocks counted once per case, every job released and compared with the
-model, no entry lost and no run hung. The target ran as written with
-``SOAK_JOBS=1``, so that it fitted beside the two inline workers, and took
-7,415 s of wall time: 13 minutes for the testbench build, 7 minutes for case
-generation and 103 minutes for the runs, which took 58 to 644 s each
-(6,167 s between them). 13 runs had aborts, 16 in all, and in 9 of them the
-host took completion entries (173 in all) while it waited for RING_TAIL
-before it could write ABORT_ACK. ``soak2107/half_high/mixed0``, which hung
-on the host model before that change, passed in 105 s with two aborts and 48
-entries taken during the two waits.
+commit. All 40 runs passed, with 2,532 jobs and 2,778 code blocks counted
+once per case, every job released and compared with the model, no entry lost
+and no run hung. The target ran with ``SOAK_JOBS=3`` and took 2,559 s of wall
+time: 220 s for the testbench build, about 2 minutes for case generation and
+37 minutes for the runs, which took 83 to 398 s each (6,338 s between them).
+13 runs had aborts, 16 in all, and in 7 of them the host took completion
+entries (166 in all) while it waited for RING_TAIL before it could write
+ABORT_ACK. ``soak2107/half_high/mixed0``, which hung on the host model
+before the host took entries during that wait, passed in 92 s with two
+aborts and 50 entries taken during the two waits. In the ``reset`` runs the
+reset in mid-traffic comes early (cycle 727 in ``soak2104/reset/mixed0``),
+after a few LLR beats and before the first completion entry, so no run
+resets the block with an entry in flight.
 
 Progress of the lookaside rings
 -------------------------------

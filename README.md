@@ -189,18 +189,16 @@ Working and tested (`make test` unless noted):
   scoreboard twins on (`test-raterec-sweep`): 570,000 jobs, every code
   block handed over and compared equal, none stalled;
 - random soak runs of both tops on seeds of their own (`make test-soak`,
-  outside CI). On the RTL of 6d023b3, where a handle stays in use until the
-  LLR intake has taken its job's whole packet, all 60 inline runs of
-  `make test-soak-inline` pass, with 3,909 jobs and 4,154 code blocks in
-  their cases, 48 aborts and 144 refused pushes that the MAC model retried.
+  outside CI). On 0d2ece6, whose RTL is the present RTL, all 60 inline runs
+  of `make test-soak-inline` pass, with 3,909 jobs and 4,154 code blocks in
+  their cases, 48 aborts and 134 refused pushes that the MAC model retried.
   No result was compared wrong, no run hung and no push waited past its
-  limit. `soak1116/shift_limited/mixed2`, which had no result before the
-  handle rule, passes in 64 s. All 40 lookaside runs of
-  `make test-soak-lookaside` pass on the same RTL, with 2,532 jobs and
-  2,778 code blocks, 16 aborts and the wait for RING_TAIL included. No
-  result was compared wrong and no run hung. The inline target took
-  7,044 s of wall time on two workers and the lookaside target 7,415 s on
-  one, builds and case generation included (see `doc/verification.rst`).
+  limit. All 40 lookaside runs of `make test-soak-lookaside` pass on the
+  same commit, with 2,532 jobs and 2,778 code blocks, 16 aborts and the
+  wait for RING_TAIL included. No result was compared wrong and no run hung.
+  The inline target took 3,187 s of wall time and the lookaside target
+  2,559 s, each on three workers, builds and case generation included (see
+  `doc/verification.rst`).
   The short inline list of
   `make test` has 3 runs with 120 jobs and 174 code blocks
   (`test-soak-short`), and three short lookaside soak runs with aborts,
@@ -728,11 +726,10 @@ summary:
   `a_filler_zero`) on, which is simulation, not proof. The shifter
   bijection, the epoch commit rule and the abort order of the output unit
   are bounded proofs (7, 16 and 11 cycles).
-- Soak (`make test-soak`, outside CI): the lookaside
-  run that hung (`soak2107/half_high/mixed0`) passes since the host model
-  takes completion entries while it waits for RING_TAIL after an abort
-  entry, as the interface now asks. Both full lists were run again on
-  6d023b3 with the handle rule, and all 100 runs pass.
+- Soak (`make test-soak`, outside CI): all 100 runs of both lists pass on
+  the present RTL. The mid-traffic reset of the lookaside `reset` runs comes
+  before the first completion entry, so no soak run resets the block with an
+  entry in flight.
 - Coverage: the cover point of a lane failing inside an epoch after the
   spare is taken is hit by one lookaside run only, and cover points stop
   counting while a shifter fault has the assertions turned off.
