@@ -849,22 +849,21 @@ passes were dropped) used the file list of that time.
      -
      - ``make synth UNITS=sx_ldpc_inline SYN_MEMORY_GB=12 SYN_TIME_LIMIT_H=2``
 
-Both tops were last synthesized on 1ad0e25, and earlier on 9e349be and
-fa0d56a. The README gives the cells, flops, macros, area, slack and run time
-of all six runs, and the units of the two runs of 1ad0e25. The present RTL
-adds to 1ad0e25 the ENABLE term of the dispatch, the closing terms of the
-epoch manager, the length count of the intake for jobs that are not decoded
-and the intake's eight-beat FIFO, and neither top has been synthesized on it.
-The make targets are ``make synth UNIT=sx_ldpc_inline`` and ``make synth
-UNIT=sx_ldpc_lookaside``, the second with the core included, with
-``SYN_TIME_LIMIT_H=2`` on fa0d56a. No endpoint fails in any of the six runs.
+Both tops were last synthesized on 50045a3, whose RTL is the present RTL,
+and earlier on 1ad0e25, 9e349be and fa0d56a. The README gives the cells,
+flops, macros, area, slack and run time of all eight runs, and the units of
+the two runs of 50045a3. The make targets are ``make synth
+UNIT=sx_ldpc_inline`` and ``make synth UNIT=sx_ldpc_lookaside``, the second
+with the core included, with ``SYN_TIME_LIMIT_H=2`` on fa0d56a. No endpoint
+fails in any of the eight runs.
 On the shared machine the runs of fa0d56a were made in two steps. Yosys ran
 under ``SYN_MEMORY_GB=3.5`` and the OpenSTA step of that run was stopped at
 its start, and OpenSTA then ran alone with ``SYN_TIMING_ONLY=1`` under the
 default limit.
 
-On 1ad0e25 the worst register-to-register path of both tops runs from a
-rate-recovery register into the chunk store of the LLR intake, and the worst
+On 1ad0e25 and 50045a3 the worst register-to-register path of both tops runs
+from a rate-recovery register into the chunk store of the LLR intake, and the
+worst
 path through the ports runs from ``apb_penable`` to ``apb_pslverr`` in the
 inline top (514.8 ps) and from ``apb_paddr[0]`` through the address decode of
 the ring registers and the core's register decode to ``apb_pslverr`` in the
@@ -2965,18 +2964,17 @@ These checks of the layout were not run or have no result:
   slow library that is read first. The BC figures of paths through these
   cells have not been checked apart from the rest.
 - The full core and the lookaside top are synthesized and timed only
-  hierarchically, before placement, where both meet the clock on 1ad0e25
-  (514.8 ps for the inline top and 19.9 ps for the lookaside top, see the
-  README). Neither has been synthesized on the present RTL. The flattened
+  hierarchically, before placement, where both meet the clock on the
+  present RTL (514.8 ps for the inline top and 19.9 ps for the lookaside
+  top on 50045a3, see the README). The flattened
   full core and the flattened array (``sx_np_top``) have not finished
   synthesis.
 - The gate-level runs of ``make gls`` (see the testbench document) are
   zero-delay and check the netlist of the inline top at its ports only.
-  The decode passes on the netlists of aa88944, fa0d56a, 9e349be and
-  1ad0e25, and the reset-from-X check on those of aa88944, fa0d56a and
-  1ad0e25. The netlist of 1ad0e25 lacks the later changes to the dispatch,
-  the epoch manager and the intake, and no netlist of the present RTL has
-  been simulated. No netlist of the lookaside top has been simulated, and
+  The decode passes on the netlists of aa88944, fa0d56a, 9e349be, 1ad0e25
+  and 50045a3, and the reset-from-X check on those of aa88944, fa0d56a,
+  1ad0e25 and 50045a3, whose RTL is the present RTL. No netlist of the
+  lookaside top has been simulated, and
   no netlist has been simulated with delays. The platform's Verilog
   model of ``fakeregfile_128x64`` has the ports of a single-port RAM
   (``addr_in``, ``we_in``, ``rd_out``), not those of its LEF and Liberty

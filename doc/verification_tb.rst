@@ -926,10 +926,9 @@ runs 61 s and 51 s beside a CI run), and ``make gls-reset`` passes its 14
 checks (compile 124 s at 8.8 GB, each run about 2 minutes at 3.3 GB).
 
 The later gate-level runs are given in the README. ``make gls-decode``
-passes on the netlists of 9e349be and 1ad0e25, ``make gls-reset`` on that of
-1ad0e25, and ``make gls-models`` on that of 9e349be. The present RTL adds to
-1ad0e25 changes to the dispatch, the epoch manager and the intake, and no
-netlist of it has been simulated.
+passes on the netlists of 9e349be, 1ad0e25 and 50045a3, ``make gls-reset``
+on those of 1ad0e25 and 50045a3, and ``make gls-models`` on that of 9e349be.
+The RTL of 50045a3 is the present RTL.
 
 Lookaside testbench
 -------------------

@@ -359,64 +359,68 @@ Synthesis estimate at the slow corner before placement, 3,000 ps clock
 core is synthesized hierarchically: each unique module is mapped once (the
 400 lanes are one `sx_np_lane`) and OpenSTA times the stitched netlist, so
 paths that cross unit boundaries are timed too. Both tops were synthesized
-on 1ad0e25, and earlier on 9e349be and fa0d56a. The RTL of this README adds
-to 1ad0e25 the ENABLE term of the dispatch, the closing terms of the epoch
-manager, the length count of the intake for jobs that are not decoded and the
-intake's eight-beat FIFO, and neither top has been synthesized on it. The
-intake alone on the present RTL (`make synth UNITS=sx_llr_intake`) maps to
+on 50045a3, whose RTL is that of this README, and earlier on 1ad0e25,
+9e349be and fa0d56a. The intake's beat FIFO is split into two slices of 256
+and 257 bits, because one array of 4,104 bits in flops is refused by `make
+synth`, and the intake alone (`make synth UNITS=sx_llr_intake`) maps to
 120,193 cells with 17,134 flops and meets the clock by 513.5 ps, 1,802.1 ps
-register to register. Its beat FIFO is split into two slices of 256 and 257
-bits, because one array of 4,104 bits in flops is refused by `make synth`. Every run meets the clock with no failing endpoint, and no net of
-either top drives more than eight macro input pins (`macro_fanout.rpt`):
+register to register. Every run meets the clock with no failing endpoint,
+and no net of either top drives more than eight macro input pins
+(`macro_fanout.rpt`):
 
 | Top, commit | Cells | Flops | Macros | Area (µm²) | Worst slack (ps) | Register to register (ps) | Make target, run time |
 |---|---|---|---|---|---|---|---|
+| `sx_ldpc_inline`, 50045a3 | 1,696,964 | 171,519 | 527 | 428,224 | 514.8 | 799.9 | `make synth UNIT=sx_ldpc_inline`; Yosys 21 min at 2,367 MB, OpenSTA 210 s at 6,469 MB |
 | `sx_ldpc_inline`, 1ad0e25 | 1,678,710 | 168,364 | 527 | 425,870 | 514.8 | 606.0 | `make synth UNIT=sx_ldpc_inline`; Yosys 24 min at 2.4 GB, OpenSTA 211 s at 6.4 GB |
 | `sx_ldpc_inline`, 9e349be | 1,783,927 | 168,113 | 527 | 435,372 | 493.1 | 493.1 | `make synth UNIT=sx_ldpc_inline`; Yosys 20 min at 2.3 GB, OpenSTA 215 s at 6.7 GB |
 | `sx_ldpc_inline`, fa0d56a | 1,782,707 | 167,633 | 527 | 435,020 | 493.1 | 493.1 | `make synth UNIT=sx_ldpc_inline`; Yosys 28 min at 2.3 GB, OpenSTA 234 s at 6.6 GB |
+| `sx_ldpc_lookaside`, 50045a3 | 1,814,746 | 185,758 | 551 | 450,475 | 19.9 | 721.2 | `make synth UNIT=sx_ldpc_lookaside`; Yosys 28 min at 2,454 MB, OpenSTA 274 s at 6,898 MB |
 | `sx_ldpc_lookaside`, 1ad0e25 | 1,794,245 | 182,603 | 551 | 447,823 | 19.9 | 736.9 | `make synth UNIT=sx_ldpc_lookaside`; Yosys 25 min at 2.5 GB, OpenSTA 218 s at 6.8 GB |
 | `sx_ldpc_lookaside`, 9e349be | 1,897,765 | 182,352 | 551 | 456,812 | 19.9 | 490.0 | `make synth UNIT=sx_ldpc_lookaside`; Yosys 25 min at 2.4 GB, OpenSTA 233 s at 7.1 GB |
 | `sx_ldpc_lookaside`, fa0d56a | 1,899,238 | 181,782 | 552 | 456,965 | 19.9 | 493.1 | `make synth UNIT=sx_ldpc_lookaside`; Yosys 30 min at 2.4 GB, OpenSTA 242 s at 7.0 GB |
 
-On 1ad0e25 the worst register-to-register path of both tops runs from a
-rate-recovery register (`fill_buffer` in the inline top, `tail_busy` in the
-lookaside top) into the chunk store of the LLR intake. The path that
-limited the runs of fa0d56a and 9e349be, from the array's group-test beat
-register to the read enable of all 69 Q RAM macros, is gone, because each of
-the twelve Q RAM slices registers its own enables and addresses a cycle
-early. The worst path of the lookaside top runs from `apb_paddr[0]` through
-the ring registers' address decode and the core's register decode to
-`apb_pslverr`, port to port within the 1,200 ps input and output budgets of
-`syn/constraint.sdc`. The inline top's worst path is its port path from
-`apb_penable` to `apb_pslverr` (514.8 ps). The combine pass now adds the
-intake-buffer word and the slot RAM beat as they leave their macros, and
-the combiner's worst endpoint in the inline top has 1,256.1 ps of slack.
+On 50045a3 the worst register-to-register path of both tops runs from a
+rate-recovery register (`wait_valid` in the inline top, `tail_busy` in the
+lookaside top) through the intake's chunk-store write test into its chunk
+store, as on 1ad0e25. The path that limited the runs of fa0d56a and
+9e349be, from the array's group-test beat register to the read enable of
+all 69 Q RAM macros, is gone, because each of the twelve Q RAM slices
+registers its own enables and addresses a cycle early. The worst path of the
+lookaside top runs from `apb_paddr[0]` through the ring registers' address
+decode and the core's register decode to `apb_pslverr`, port to port within
+the 1,200 ps input and output budgets of `syn/constraint.sdc`. The inline
+top's worst path is its port path from `apb_penable` to `apb_pslverr`
+(514.8 ps). The combine pass adds the intake-buffer word and the slot RAM
+beat as they leave their macros, and the combiner's worst endpoint in the
+inline top, a port path from `m_sb_bvalid` into the write-event FIFO, has
+1,228.0 ps of slack. Unchanged units map differently from run to run: the
+rate recovery has 169,928 cells and 1,119.0 ps in the inline run of 50045a3
+and 170,350 cells and 1,347.2 ps in the lookaside run, at the same endpoint.
 
-The units in the stitched netlists (cells, flops, macros and area from the
-inline run for the core, from the lookaside run for the lookaside units; a
-unit's slack includes the instances below it):
+The units in the stitched netlists of 50045a3 (cells, flops, macros and area
+from the inline run for the core, from the lookaside run for the lookaside
+units; a unit's slack includes the instances below it):
 
 | Unit | Cells | Flops | Macros | Area (µm²) | Slack, inline top (ps) | Slack, lookaside top (ps) |
 |---|---|---|---|---|---|---|
-| sx_job_front | 71,372 | 12,899 | 9 | 12,555 | 1,018.5 | 676.8 |
-| sx_llr_intake | 106,105 | 13,980 | 0 | 13,884 | 606.0 | 736.9 |
-| sx_rate_recovery | 169,652 | 13,696 | 64 | 37,406 | 1,307.0 | 1,339.2 |
-| sx_harq_combiner | 183,305 | 27,638 | 36 | 34,332 | 1,256.1 | 1,273.5 |
-| sx_llr_store | 95,821 | 9,048 | 252 | 80,901 | 1,952.5 | 1,952.5 |
-| sx_layer_seq | 63,328 | 5,736 | 0 | 7,581 | 1,948.1 | 1,925.9 |
-| sx_shift_network | 255,286 | 22,760 | 0 | 31,980 | 2,103.9 | 2,103.9 |
-| sx_np_array | 657,355 | 52,274 | 162 | 195,891 | 1,508.1 | 1,621.7 |
-| sx_crc_output | 60,722 | 8,820 | 4 | 9,410 | 1,572.3 | 1,757.3 |
-| sx_online_test | 15,694 | 1,505 | 0 | 1,921 | 1,974.7 | 1,932.6 |
+| sx_job_front | 71,358 | 12,900 | 9 | 12,555 | 1,013.9 | 676.8 |
+| sx_llr_intake | 124,364 | 17,134 | 0 | 16,358 | 799.9 | 721.2 |
+| sx_rate_recovery | 169,928 | 13,696 | 64 | 37,357 | 1,119.0 | 1,347.2 |
+| sx_harq_combiner | 183,257 | 27,638 | 36 | 34,309 | 1,228.0 | 1,226.3 |
+| sx_llr_store | 95,823 | 9,048 | 252 | 80,901 | 1,952.5 | 1,952.5 |
+| sx_layer_seq | 63,067 | 5,736 | 0 | 7,550 | 1,914.9 | 1,891.4 |
+| sx_shift_network | 255,193 | 22,760 | 0 | 31,963 | 2,103.9 | 2,103.9 |
+| sx_np_array | 657,304 | 52,274 | 162 | 195,888 | 1,508.1 | 1,621.7 |
+| sx_crc_output | 60,767 | 8,820 | 4 | 9,403 | 1,571.7 | 1,757.3 |
+| sx_online_test | 15,833 | 1,505 | 0 | 1,931 | 1,975.4 | 1,932.6 |
 | sx_front_ring_regs | 2,082 | 338 | 0 | 288 | not in this top | 938.2 |
 | sx_front_ring | 11,607 | 1,916 | 0 | 1,531 | not in this top | 732.7 |
 | sx_intake_dma | 22,579 | 3,790 | 16 | 7,471 | not in this top | 793.3 |
 | sx_out_dma | 44,429 | 8,092 | 8 | 8,416 | not in this top | 779.4 |
-| sx_host_arbiter | 2,765 | 103 | 0 | 245 | not in this top | 1,423.3 |
+| sx_host_arbiter | 2,765 | 103 | 0 | 245 | not in this top | 1,423.1 |
 
-In the lookaside run the array maps to 691,178 cells against 657,355 in the
-inline run, and every other core unit within 1.5 %; the difference was not
-traced. The check-store, Q RAM and sign-store enables and addresses of the
+In the lookaside run the array maps to 691,240 cells against 657,304 in the
+inline run; the difference was not traced. The check-store, Q RAM and sign-store enables and addresses of the
 node-processor array are registered beside each slice of macros, formed a
 cycle early from fields that the sequencer gives ahead of time, and each
 group registers its column index and slot (see the macro fan-out paragraph
@@ -514,21 +518,22 @@ Paths between parts are not timed by a layout.
 
 Gate-level simulation (`make gls`, outside CI, hierarchical netlists of the
 full core with behavioural models of the two RAM macros): a BG1 and a BG2
-case at Zc 36, two jobs each, decode on the netlist of 1ad0e25 (1,678,710
-cells, before this README's changes to the dispatch, the epoch manager and
-the intake) through the top-level testbench and match
-the model (`make gls-decode`, 18 s and 16 s), as they did on the netlists of
-fa0d56a and 9e349be. Verilator builds the netlist as 13 blocks, each
-verilated and compiled on its own (`dv/gls/split_blocks.py`, 820 s for the
-blocks two at a time, at most 3.2 GB a step for the shift network, then 74 s
-for the top). The shift network is one block, because its slices are one
-module per position. Started from X in Icarus, the same netlist leaves
-reset with every control output known and reads back the ID register
-(`make gls-reset`, 14 of 14 checks, compile 133 s at 8.7 GB, the two runs
-103 s and 99 s at 3.1 GB). The macro models match the RAM wrappers' flop
-versions over 20,000 random cycles (`make gls-models`, on 9e349be; the
-wrappers have not changed since). The runs are zero-delay and check the
-netlist at its ports only.
+case at Zc 36, two jobs each, decode on the netlist of 50045a3 (1,696,964
+cells, the RTL of this README) through the top-level testbench and match
+the model (`make gls-decode`, 42 s and 28 s on a loaded machine), as they
+did on the netlists of fa0d56a, 9e349be and 1ad0e25. Verilator builds the
+netlist as 13 blocks, each verilated and compiled on its own
+(`dv/gls/split_blocks.py`, 935 s for the blocks two at a time, at most
+3,285 MB a step for the intake's chunk store, then 127 s for the top). The
+shift network is one block, because its slices are one module per
+position. Started from X in Icarus, the same netlist leaves reset with
+every control output known and reads back the ID register (`make
+gls-reset`, 14 of 14 checks, compile 135 s at 8,773 MB, the two runs 106 s
+and 104 s at 3,167 MB). The two targets were run one by one, not through
+`make gls`. The macro models match the RAM wrappers' flop versions over
+20,000 random cycles (`make gls-models`, on 9e349be; the wrappers have not
+changed since). The runs are zero-delay and check the netlist at its ports
+only.
 
 Coverage and proofs (in CI):
 
@@ -666,8 +671,8 @@ summary:
 - The layer-order ROM holds 150,366 bits in gates with the gapped orders.
 - The worst path of the lookaside top (an APB input to `apb_pslverr`, port
   to port) has 19.9 ps of margin within the port budgets (`make synth
-  UNIT=sx_ldpc_lookaside` on 1ad0e25, before placement). The worst
-  register-to-register paths of both tops (606.0 ps inline, 736.9 ps
+  UNIT=sx_ldpc_lookaside` on 50045a3, before placement). The worst
+  register-to-register paths of both tops (799.9 ps inline, 721.2 ps
   lookaside) run from the rate recovery into the intake's chunk store, and
   no net of either top drives more than eight macro pins. The combine pass
   adds the intake-buffer word and the slot RAM beat as they leave their
@@ -706,10 +711,8 @@ summary:
   28,749 violations after its first router iteration. At BC the flow warns
   that three arcs of the fast library are missing from the slow one.
 - Gate-level simulation (`make gls`): the decode and the reset-from-X
-  check pass on the netlist of 1ad0e25, which lacks this README's changes to
-  the dispatch, the epoch manager and the intake. They have not been run on
-  the present RTL. The runs are zero-delay and check the netlist at its
-  ports only.
+  check pass on the netlist of 50045a3, whose RTL is the present RTL. The
+  runs are zero-delay and check the netlist at its ports only.
 - Formal (`make formal`): the rate-recovery invariant is proved for listed
   jobs plus simulated exhaustively at small Zc, not proved for every job.
   The saturated sum at every position and the count at every rank hold for
