@@ -68,6 +68,17 @@ export CORE_UTILIZATION = 25
 export PLACE_DENSITY    = 0.40
 endif
 
+# Layer-order ROM
+# The core is made larger and the cells spread thinner than the shared
+# setting gives, as for the intake part, because the first run at 34 %
+# utilization left 28,749 violations after the first iteration of detailed
+# routing. The ROM's mux trees gather bits from across the whole table, so
+# their nets crowd the routing.
+ifeq ($(SX_PNR_NICKNAME),sx_layer_rom)
+export CORE_UTILIZATION = 25
+export PLACE_DENSITY    = 0.40
+endif
+
 # Lookaside front part
 # The first attempt, at the shared settings, ended global routing 2.14 ps
 # short of setup at WC on the port-to-port pass-through from apb_paddr to
