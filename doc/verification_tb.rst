@@ -1479,9 +1479,10 @@ In ``lane_fault_retx/retx_fault`` (``make test-lookaside-top-long``) the
 fault was forced 300 cycles after the first commit, epoch 1 was aborted with
 the retransmission it held, the three queued jobs came back cancelled, and
 after ABORT_ACK the four jobs decoded to the expected results with group 6
-in FAILED_GROUPS. ``make test-lookaside-top-long`` took 4 minutes 43 seconds to 7 minutes 55 seconds
-for its 45 runs with the build kept. Every functional run passed, and both
-``intake/stream`` points failed.
+in FAILED_GROUPS. On 0d2ece6, whose RTL is the present RTL, ``make
+test-lookaside-top-long TB_JOBS=3`` took 6 minutes 21 seconds for its 56 runs
+with the build kept, at a load average of 15 to 19. Every functional run
+passed, and both ``intake/stream`` points failed as listed.
 
 After the host model was changed to take entries while it waits for
 RING_TAIL, and the closing checks were added, ``make test-lookaside-top``

@@ -86,7 +86,9 @@ result compared with the model, every handle free and the block idle. Three
 short soak runs with aborts, spare repair and half width are part of the
 target.
 `make test-lookaside-top-long` runs the whole base graph 1, base graph 2 and
-HARQ error suites on it, outside CI. The test of its DMA edge
+HARQ error suites on it, outside CI, with the held-abort, ENABLE and epoch
+cases: its 56 runs pass on the present RTL, and its two intake-stream target
+lines fail (listed). The test of its DMA edge
 (`make test-lookaside`) runs against a behavioural core.
 
 Working and tested (`make test` unless noted):
