@@ -1595,11 +1595,58 @@ over every run is above zero.
 Results
 ~~~~~~~
 
-In the CI run of the README (``.ci/run`` on a clean clone of 35b1781),
+In the CI run of the README (``.ci/run`` on a clean clone of 0d2ece6),
 ``make coverage`` over the runs of ``make test`` gave 98.8 % of lines (5,400
-of 5,464) and 98.4 % of branches (19,816 of 20,143), with all 67 cover points
-hit, and took 11 s. No run of the present RTL gives figures by unit. An
-earlier run over ``make test-top``, ``make test-faults``, ``make
+of 5,464) and 98.4 % of branches (19,860 of 20,187), with all 67 cover points
+hit, and took 7 s. By unit:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit (``rtl/``)
+     - Lines
+     - Branches
+   * - common
+     - 26 of 26 (100.0 %)
+     - 1,444 of 1,448 (99.7 %)
+   * - front
+     - 1,055 of 1,067 (98.9 %)
+     - 2,620 of 2,669 (98.2 %)
+   * - harq
+     - 736 of 742 (99.2 %)
+     - 1,778 of 1,814 (98.0 %)
+   * - intake
+     - 372 of 372 (100.0 %)
+     - 803 of 818 (98.2 %)
+   * - np
+     - 370 of 372 (99.5 %)
+     - 794 of 796 (99.7 %)
+   * - out
+     - 653 of 659 (99.1 %)
+     - 1,263 of 1,275 (99.1 %)
+   * - raterec
+     - 551 of 555 (99.3 %)
+     - 1,446 of 1,460 (99.0 %)
+   * - seq
+     - 537 of 544 (98.7 %)
+     - 1,301 of 1,322 (98.4 %)
+   * - shift
+     - 216 of 231 (93.5 %)
+     - 6,265 of 6,387 (98.1 %)
+   * - store
+     - 194 of 200 (97.0 %)
+     - 490 of 502 (97.6 %)
+   * - test
+     - 662 of 668 (99.1 %)
+     - 1,632 of 1,672 (97.6 %)
+   * - top
+     - 28 of 28 (100.0 %)
+     - 24 of 24 (100.0 %)
+   * - total
+     - 5,400 of 5,464 (98.8 %)
+     - 19,860 of 20,187 (98.4 %)
+
+An earlier run over ``make test-top``, ``make test-faults``, ``make
 test-lookaside-top``, ``make test-shift`` and ``make test-np`` alone, on the
 RTL of 47998f8, hit ``c_read_slverr_mid_job`` 32 times (16
 in ``test-top`` and 16 in the lookaside ``host_errors/random/sb_read_error``),
