@@ -1534,7 +1534,7 @@ with 13 rejected packets ending in the hold. In ``reject_held/drain`` (``make
 test-lookaside-top``, 12 to 27 s) that packet passed into the core at cycle
 2,747 with both completion entries untaken. In ``abort_held/held_drain``
 (``make test-top-long``, 38 to 109 s) a failing sweep was seen at cycle 3,145,
-and the 11 cancelled packets were taken whole by cycle 7,006 while the
+and the 11 cancelled packets were taken whole by cycle 7,004 while the
 stream was held from cycle 46 to 7,019. In ``abort_held/drain`` (``make
 test-lookaside-top-long``, 77 to 152 s) the packet of job 11 passed into
 the core at cycle 7,268 with both completion entries untaken, and the host

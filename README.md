@@ -564,13 +564,11 @@ Other figures:
   read latency (`make test-lookaside`, against a behavioural core);
 - `make test-top-long` (outside CI): three long random runs of 400 jobs
   each (every lifting size of both base graphs, up to 40 code blocks a job,
-  in the first run the largest transport blocks with 152 code blocks) and
-  the base graph 1 and 2 suites one job at a time, which all passed when
-  the target was last run whole, before the held-abort cases were added
-  (about 1 h 30 min on a loaded machine, 13 minutes of it the build). Of the
-  held-abort cases, `abort_held/held_drain` passes and
-  `abort_twice/second_abort` fails, a listed known issue. No later run of
-  the whole target is recorded.
+  in the first run the largest transport blocks with 152 code blocks), the
+  base graph 1 and 2 suites one job at a time and the held-abort cases. On
+  the present RTL 21 of its 22 runs pass, and `abort_twice/second_abort`
+  fails (a listed known issue); 17 min 56 s with `TB_JOBS=3` and the
+  testbench already built, at a load average of 10 to 19.
 
 ## Running
 
