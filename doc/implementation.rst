@@ -602,7 +602,7 @@ show where the cells of the units behind these parts lie.
      - Cells
      - Macros
      - Part
-   * - ``sx_llr_intake`` (105,463 cells)
+   * - ``sx_llr_intake`` (105,463 cells, RTL before the eight-beat FIFO)
      - ``sx_intake_chunks``
      - 95,385
      - 0
@@ -1123,7 +1123,7 @@ stage before the lanes. ``sx_np_array_chk`` asserts that the early fields
 turn into the phase 2 fields a cycle later and that every registered read
 equals the read of its cycle (``a_p2_next_valid``, ``a_p2_next_qaddr``,
 ``a_qram_read``). The macro count is unchanged. The full-core runs of
-1ad0e25 hold this change.
+1ad0e25 and 50045a3 hold this change.
 
 The Q RAM write enable and entry address (``column_normal_q ||
 test_column_q``, and the test entry or ``column_qaddr_q``) also reached all
@@ -1781,9 +1781,11 @@ and the layer-order ROM's run used the SDC of dc4e149, which counted the
 minimum input delay from the reference register and the maximum input delay
 and the output delays from the ideal clock edge. The soft-buffer DMA part's
 fourth attempt, ``sx_online_test``, the intake part, the shift group part
-and the job delivery part ran with the current SDC (see Constraints), and every other run used the SDC of 59ba27d, which counted every port delay from
-the ideal clock edge. A result that names older RTL marks a part whose RTL
-has changed since its run. A row with "after synthesis" gives the cell count
+and the job delivery part ran with the current SDC (see Constraints), with
+the core counts given with each below, and every other run used the SDC of
+59ba27d, which counted every port delay from the ideal clock edge. A result
+that says "RTL before" marks a part whose RTL has changed since its run, and
+a result that names a commit ran on that commit's RTL. A row with "after synthesis" gives the cell count
 of the flow's synthesis (macros included), and a slack "after global
 routing" is that of the flow's global-route report, on estimated
 parasitics.
@@ -2761,7 +2763,7 @@ per group a decode of the leg selects, loads and class overrides, and three
 registers of beat fields, and the sweep engine the stream, its queue of
 pairs in flight and 36 leg signatures of 176 bits. These were counted in the
 RTL, and their cells were not counted apart. Both units hold them in the
-full-core runs of fa0d56a, 9e349be and 1ad0e25.
+full-core runs of fa0d56a, 9e349be, 1ad0e25 and 50045a3.
 
 ``make test-online`` measured a group test grant at 190 to 201 cycles with
 its legs, against about 105 without, and a sweep of an idle decoder at
@@ -2816,7 +2818,8 @@ iterations a job in ``sweep_load/sweep_time`` (73.9 % with eleven), and
 ``make test-online`` (``sweep_time_75_load``, with code blocks of 1,400 to
 4,200 cycles in place of 1,200 to 3,600) the longest sweep at load takes
 77,460 cycles at 75.1 % decoder load. The array and ``sx_online_test`` with
-the store step are in the full-core runs of 1ad0e25, and the array alone in
+the store step are in the full-core runs of 1ad0e25 and 50045a3, and the
+array alone in
 ``make synth UNIT=sx_np_top`` (see Macro fan-out).
 
 Fault simulation
@@ -2946,9 +2949,8 @@ These checks of the layout were not run or have no result:
   hold slack of the other layouts' port paths under the current SDC has
   not been measured.
 - The accumulation part at 16 lanes a word is prepared (synthesis by the
-  flow) but has not been laid out, because the killed layouts were resumed
-  first and a full-core synthesis then held the shared machine to one
-  layout. The layer-order ROM's first attempt was stopped in detailed
+  flow) but has not been laid out, because it is expected to need more than
+  two hours and more memory than was free beside the other layouts. The layer-order ROM's first attempt was stopped in detailed
   routing (see Layout above).
 - The rate recovery's accumulation is laid out only at four lanes a word,
   with two of the six mux stages of its lane rotates and combiner window.
@@ -2973,7 +2975,8 @@ These checks of the layout were not run or have no result:
   zero-delay and check the netlist of the inline top at its ports only.
   The decode passes on the netlists of aa88944, fa0d56a, 9e349be, 1ad0e25
   and 50045a3, and the reset-from-X check on those of aa88944, fa0d56a,
-  1ad0e25 and 50045a3, whose RTL is the present RTL. No netlist of the
+  1ad0e25 and 50045a3. Only the RTL of 50045a3 is the present RTL. No
+  netlist of the
   lookaside top has been simulated, and
   no netlist has been simulated with delays. The platform's Verilog
   model of ``fakeregfile_128x64`` has the ports of a single-port RAM

@@ -765,7 +765,7 @@ Verilator's hierarchical mode.
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
-The reset check has been run on two netlists of ``make synth
+The reset check was first run on two netlists of ``make synth
 UNIT=sx_ldpc_inline``: b7d409a (1,620,314 cells, Yosys 31 minutes at
 1.9 GB) and 90d716f (1,622,793 cells, 156,774 flops, 527 macros), which
 registers the check-store address beside the macros. On both, 3 of the 10
@@ -1348,8 +1348,8 @@ the start, the block reads eight descriptors ahead and then one at a time,
 each at the host read latency, so the core finds its queue empty after the
 ninth job and closes the epoch, and the first retransmission of the next
 epoch waits at the head of the queue for the commit of its first
-transmission. A run whose jobs span several epochs reports its intake as not
-measured as stated. ``+enable_when_queued=0`` sets CTRL.ENABLE from the
+transmission. A run whose jobs were queued before CTRL.ENABLE was set and
+span several epochs reports its intake as not measured as stated. ``+enable_when_queued=0`` sets CTRL.ENABLE from the
 start, which ``make test-lookaside-top-long`` runs.
 
 Of the ``bg1``, ``bg2`` and ``harq_errors`` suites, ``make
@@ -1373,7 +1373,8 @@ build with a warm object cache and the 36 runs on four workers took 3
 minutes 5 seconds. The target's time on an idle machine, build included, has not been
 measured, so the budget of about six minutes is not shown to hold. Every
 functional run passed, the two negative runs failed as intended, and the
-four intake points below failed.
+four intake points failed. The table gives the figures of the CI run of
+0d2ece6, whose RTL is the present RTL.
 
 .. list-table:: Intake rate at the core's LLR input (``make test-lookaside-top``)
    :header-rows: 1

@@ -78,8 +78,8 @@ select are forced there as on the inline top, and the abort-acknowledge race
 runs with descriptors written between the abort entry and ABORT_ACK. Further
 cases take an abort entry from a full completion ring while descriptors wait
 for handles, and write descriptors into the handles of cancelled jobs whose
-packets are still read, which the block queues before those packets have
-passed into the core (a known issue). After an abort entry the host model
+packets are still read, which the block queues only after those packets
+have passed into the core (`abort_reuse`). After an abort entry the host model
 keeps taking completion entries while it waits for RING_TAIL, as the
 interface asks, and every run ends with every queued job final, every
 result compared with the model, every handle free and the block idle. Three
@@ -467,15 +467,15 @@ the port would, and a path from a port to a register has exactly its
 writer, gather, row walk and layer-order ROM runs used the SDC of dc4e149,
 which counted the minimum input delay that way but the maximum input delay
 and the output delays from the ideal clock edge, so their input setup checks
-allowed 1,800 ps plus the insertion delay. Every other row used the SDC of
-59ba27d, which counted every port delay from the ideal clock edge. Those rows
-have not been laid out again with the current SDC.
+allowed 1,800 ps plus the insertion delay. Every other row that ran used
+the SDC of 59ba27d, which counted every port delay from the ideal clock
+edge. Those rows have not been laid out again with the current SDC.
 
 | Unit or part | Stands for | Cells | Macros | Area, cells / macros (µm²) | Setup WC / BC (ps) | Hold WC / BC (ps) | Router DRC | Run time, peak memory | Result |
 |---|---|---|---|---|---|---|---|---|---|
 | `sx_online_test` | the whole unit | 14,536 | 0 | 1,850 / 0 | 1,070.2 / 1,450.4 | 95.6 / 45.7 | 0 | 14.9 min, 7.09 GB | passes (current SDC, RTL of 7da1c2f) |
 | `sx_np_lane` | 1 of the 400 lanes of `sx_np_array` | 1,702 | 0 | 209 / 0 | 254.1 / 444.9 | 54.3 / 34.9 | 0 | 12 min, 1.6 GB | passes |
-| `sx_np_group_part` | 1 of the 25 groups of `sx_np_array` with its share of the check store | 25,861 | 4 | 3,107 / 6,224 | 52.0 / 348.5 | 73.2 / 33.5 | 0 | 156 min, 13.1 GB | passes (third attempt with `PNR_CORES=6`, no other layout or full-core synthesis beside it; earlier SDC) |
+| `sx_np_group_part` | 1 of the 25 groups of `sx_np_array` with its share of the check store | 25,861 | 4 | 3,107 / 6,224 | 52.0 / 348.5 | 73.2 / 33.5 | 0 | 156 min, 13.1 GB | passes (third attempt with `PNR_CORES=6`, no other layout or full-core synthesis beside it; SDC of 59ba27d) |
 | `sx_shift_group_part` | 1 of the 25 groups of `sx_shift_network` | 9,302 | 0 | 1,185 / 0 | 969.3 / 1,349.5 | 149.7 / 70.9 | 0 | 13.4 min, 5.11 GB | passes (current SDC, RTL of 7da1c2f) |
 | `sx_store_bank_part` | 1 of the 2 banks of `sx_llr_store` | 18,997 | 126 | not reached | not reached | not reached | not reached | 50 min and 81 min | stopped twice in detailed placement |
 | `sx_store_group_part` | 1 of the 13 macro groups of a bank of `sx_llr_store`, with its share of the scatter | 8,509 | 10 | 807 / 2,809 | 816.5 / 1,266.1 | 30.1 / 5.7 | 0 | 68.5 min over two runs, 5.75 GB | passes (second attempt, 30 ps hold margin, RTL of 6d023b3; detailed routing resumed once after an out-of-memory kill) |
@@ -499,9 +499,10 @@ have not been laid out again with the current SDC.
 | `sx_out_gather` | the gather of `sx_crc_output`, whole | 22,075 | 0 | 3,172 / 0 | 1,427.6 / 1,601.9 | 97.3 / 41.7 | 0 | 129.5 min over two runs, 9.44 GB | passes (RTL of 6d023b3; detailed routing resumed after an out-of-memory kill) |
 | `sx_layer_rom` | the layer-order ROM of `sx_layer_seq`, whole | 24,677 placed | 0 | 2,575 / 0 | 644.6 after global routing | no violation after global routing | 28,749 after the first router iteration | 31 min, 8.6 GB, stopped in detailed routing | first attempt (RTL of 6d023b3, 34 % utilization), stopped at the end of the session in its second router iteration; next step a lower utilization and placement density, as for the intake part |
 
-Rows without a note ran on 50d1201 or later, the lane, calculator,
-accumulation, combiner and lookaside rows on fa0d56a with the accumulation's
-parameter. A row that names a commit ran on its RTL. The RTL of 7da1c2f is
+Rows that name no commit ran on 50d1201 or later, the lane, calculator,
+four-lane accumulation, HARQ and lookaside rows on fa0d56a with the
+accumulation's parameter. A row that names a commit ran on its RTL, and a
+row that says "RTL before" marks a part whose RTL has changed since. The RTL of 7da1c2f is
 that of this README, and the soft-buffer DMA of eda011e is that of this
 README. The dispatch lies in no laid-out part.
 Cells "after synthesis" are those of the flow's own synthesis (`make
@@ -512,9 +513,10 @@ report, on estimated parasitics, of a run that stopped later. The parts
 marked "not run" are written and synthesized by the flow, and those with
 macros have a checked floorplan with the macros placed by hand
 (`syn/pnr_macro_rows.tcl`), but were not laid out. Three detailed routes
-beside the other builds of the shared machine ran it out of memory, so the
-killed runs were resumed first, and a full-core synthesis then held the
-machine to one layout. The layer-order ROM and the gather have flat
+beside the other builds of the shared machine ran it out of memory. The
+16-lane accumulation part was not started, because it is expected to need
+more than two hours and more memory than was free beside the other
+layouts. The layer-order ROM and the gather have flat
 registered ports and are laid out whole (`make pnr PNR_UNIT=sx_layer_rom`).
 Paths between parts are not timed by a layout.
 
@@ -550,8 +552,9 @@ Coverage and proofs (in CI):
 The top-level testbenches are built with line coverage and the cover
 points, except the shift network, its slices and the node-processor lane,
 whose lines are measured in `test-shift` and `test-np`
-(`dv/coverage/top_coverage_off.vlt`). Instrumented runs take 1.30 times the
-CPU time of plain ones. Exclusions are listed with their reasons in
+(`dv/coverage/top_coverage_off.vlt`). Instrumented runs took 1.30 times the
+CPU time of plain ones in five `make test-top` and `make test-faults` runs
+of each, side by side, on d4200e7. Exclusions are listed with their reasons in
 `dv/coverage/exclusions.txt`, and the proofs with their sizes and depths in
 `doc/verification.rst`.
 
@@ -566,7 +569,7 @@ Other figures:
   each (every lifting size of both base graphs, up to 40 code blocks a job,
   in the first run the largest transport blocks with 152 code blocks), the
   base graph 1 and 2 suites one job at a time and the held-abort cases. On
-  the present RTL 21 of its 22 runs pass, and `abort_twice/second_abort`
+  0d2ece6, whose RTL is the present RTL, 21 of its 22 runs pass, and `abort_twice/second_abort`
   fails (a listed known issue); 17 min 56 s with `TB_JOBS=3` and the
   testbench already built, at a load average of 10 to 19.
 
@@ -604,8 +607,8 @@ full-core synthesis and soak runs beside it, and passed: 1,091 lines pass,
 the 21 failing lines are all listed known issues, 30 mutant rows give 26
 killed, 2 proved and 2 waived, coverage is 98.8 % of lines and 98.4 % of
 branches with 67 of 67 cover points, and 20 of 20 proofs pass. The later
-commits change documents, the text of listed known issues and a layout
-setting of `syn/config.mk` only. A clean clone
+commits change documents, the comment lines of `dv/known_issues.txt` and a
+layout setting of `syn/config.mk` only. A clean clone
 of 50d1201 under `taskset -c 0,1` with `TEST_JOBS=2` took 48.3 minutes
 (`make -j3 lint elab test` 2,716 s, `make coverage` 6 s, `make formal`
 174 s) against the 120-minute limit of CI; the two-core run has not been
@@ -655,7 +658,9 @@ summary:
   blocks wait for intake buffers that the bench's combiner model releases
   late. The combiner (`make test-harq`) reaches 63.72 on new data, and its
   retransmission figure depends on the return order of the first 16 reads
-  (59.81 to 63.72 over four seeds).
+  (59.81 to 63.72 over four seeds). The lookaside intake cases reach 63.92
+  to 63.98 at the core's LLR input (`make test-lookaside-top`), because the
+  LLR reader does not offer a beat in every cycle.
 - With CTRL.ENABLE set before a stream's descriptors are written, the
   lookaside block reads eight descriptors ahead and then one at a time at
   the host read latency, so the core closes the epoch after nine of the
@@ -668,8 +673,8 @@ summary:
 - The worst path of the lookaside top (an APB input to `apb_pslverr`, port
   to port) has 19.9 ps of margin within the port budgets (`make synth
   UNIT=sx_ldpc_lookaside` on 50045a3, before placement). The worst
-  register-to-register paths of both tops (799.9 ps inline, 721.2 ps
-  lookaside) run from the rate recovery into the intake's chunk store, and
+  register-to-register paths of both tops (799.9 ps inline, `make synth
+  UNIT=sx_ldpc_inline`, and 721.2 ps lookaside) run from the rate recovery into the intake's chunk store, and
   no net of either top drives more than eight macro pins. The combine pass
   adds the intake-buffer word and the slot RAM beat as they leave their
   macros, a path across two units that only a layout of both would time
@@ -691,10 +696,11 @@ summary:
   all carry the clock tree's insertion delay: the online test unit, the
   intake part, the shift group part and the job delivery part on the
   present RTL, and the soft-buffer DMA part at its fourth attempt. The layer
-  walk, LLR reader and four-lane accumulation parts ran on RTL that has
-  changed since (see the layout table). The other parts have not been laid out again with it, so their
-  port-path slacks under it are not measured: the runs with the SDC of
-  dc4e149 allowed an input setup path 1,800 ps plus the insertion delay.
+  walk, LLR reader, four-lane accumulation and combine pass parts ran on
+  RTL that has changed since (see the layout table). The parts that ran with
+  the older SDCs have not been laid out again with the current SDC, so
+  their port-path slacks under it are not measured: the runs with the SDC
+  of dc4e149 allowed an input setup path 1,800 ps plus the insertion delay.
   The node-processor group part
   passes at its third attempt, run first with no other layout or full-core
   synthesis beside it. The store bank part was stopped twice in detailed
@@ -726,14 +732,14 @@ summary:
   bijection, the epoch commit rule and the abort order of the output unit
   are bounded proofs (7, 16 and 11 cycles).
 - Soak (`make test-soak`, outside CI): all 100 runs of both lists pass on
-  the present RTL. The mid-traffic reset of the lookaside `reset` runs comes
+  0d2ece6, whose RTL is the present RTL. Runs with a push limit still had a
+  few refused pushes (up to 8 a run), whose cause was not traced. The
+  mid-traffic reset of the lookaside `reset` runs comes
   before the first completion entry, so no soak run resets the block with an
   entry in flight.
 - Coverage: the cover point of a lane failing inside an epoch after the
   spare is taken is hit by one lookaside run only, and cover points stop
   counting while a shifter fault has the assertions turned off.
-  Instrumentation costs 1.30 times the CPU time of the top-level runs
-  (`make coverage`).
 - Mutants (`test-mutants`): every row is killed or proved, except the two
   waivers. Row 14 is killed by a store checker assertion on the first cycle
   after reset. Rows 19 and 30 are proved equivalent by SymbiYosys miters
