@@ -1780,8 +1780,8 @@ soft-buffer DMA part ran up to three at a time with ``PNR_CORES=3``. They
 and the layer-order ROM's run used the SDC of dc4e149, which counted the
 minimum input delay from the reference register and the maximum input delay
 and the output delays from the ideal clock edge. The soft-buffer DMA part's
-fourth attempt, ``sx_online_test``, the intake part, the shift group part
-and the job delivery part ran with the current SDC (see Constraints), with
+fourth attempt, ``sx_online_test``, the intake part, the shift group part,
+the job delivery part and the layer walk part ran with the current SDC (see Constraints), with
 the core counts given with each below, and every other run used the SDC of
 59ba27d, which counted every port delay from the ideal clock edge. A result
 that says "RTL before" marks a part whose RTL has changed since its run, and
@@ -1861,16 +1861,16 @@ parasitics.
      - 1.5 GB and 0.69 GB, up to detailed placement
      - stopped twice in detailed placement
    * - ``sx_seq_walk_part``
-     - 8,358
+     - 8,610
      - 0
-     - 939
-     - 2,727
-     - 75.9 / 362.2
-     - 73.0 / 48.4
+     - 965
+     - 2,832
+     - 56.7 / 352.9
+     - 95.3 / 47.6
      - 0
-     - 109 min
-     - 5.5 GB
-     - passed (RTL before the first-gap encoders of the gapped orders)
+     - 45.3 min
+     - 6.39 GB
+     - passed (current SDC, RTL of 7da1c2f)
    * - ``sx_out_sender_part``
      - 9,564
      - 4
@@ -2242,16 +2242,17 @@ and 1,266.1 ps at BC and hold slack of 30.1 ps at WC and 5.7 ps at BC. The
 two runs took 68.5 minutes together, 25 minutes of them in the killed
 routing, at a peak of 5.75 GB.
 
-The layer walk part routed in eight iterations (6,497, 2,494, 2,381, 118, 6,
-1, 1 and 0 violations), which took 89 of the flow's 109 minutes, with the
-machine at a load of about 24. Its worst setup path at WC and BC is the
-priority encode of the highest active row, from the input
-``active_rows[15]`` to the output ``order_rows[3]``, which has the 600 ps
-that the SDC leaves for a path through the part. In the unit this path runs
-from the code-block register through the order lookup of the layer-order ROM
-to its ``order_base`` register. Its worst hold path at BC stays inside the
-walk, from ``row_valid`` to ``closing``, and the one at WC runs from
-``rst_n`` to ``row_en``.
+The layer walk part was laid out on the present RTL, with the first-gap
+encoders of the gapped orders, with the current SDC (``make pnr
+PNR_UNIT=sx_seq_walk_part PNR_CORES=4``, beside a CI run, a layout and
+testbench runs). It routed in seven iterations (6,213, 2,421, 2,081, 56, 4,
+4 and 0 violations) in 25.4 of the flow's 45.3 minutes. Its worst setup path
+at WC and BC runs through the first-gap encode, from the input
+``active_rows[44]`` to the output ``order_gap_start[1]``, which has the
+600 ps that the SDC leaves for a path through the part. In the unit this
+path runs from the code-block register through the order lookup of the
+layer-order ROM to its registers. Its worst hold path at both corners stays
+inside the walk, from ``row_flags[2]`` to ``closing``.
 
 The output sender part routed in five iterations (2,382, 335, 118, 6 and 0
 violations), which took 28 minutes at a peak of 4.7 GB. Its worst setup path
@@ -2932,18 +2933,19 @@ Not run
 
 These checks of the layout were not run or have no result:
 
-- Twenty-two layouts pass ``make pnr``. Thirteen ran with the SDC of
-  59ba27d: the node-processor lane, the layer walk part, the output sender
-  part, the job calculator part, the job setup and the four-lane
-  accumulation part of ``sx_rate_recovery``, the HARQ planner, column
+- Twenty-two layouts pass ``make pnr``. Twelve ran with the SDC of
+  59ba27d: the node-processor lane, the output sender part, the job
+  calculator part, the job setup and the four-lane accumulation part of
+  ``sx_rate_recovery``, the HARQ planner, column
   staging, context table and combine pass parts, the lookaside front part
   and the LLR reader part, and the node-processor group part at its third
   attempt. Four ran with the SDC of dc4e149: the store group part, the
-  result writer part, the gather and the row walk part. Five ran with the
-  current SDC: ``sx_online_test``, the intake part, the shift group part and
-  the job delivery part on the present RTL, and the soft-buffer DMA part at
-  its fourth attempt. The store bank part has not finished.
-- Only five layouts have run with the current SDC. The SDC of
+  result writer part, the gather and the row walk part. Six ran with the
+  current SDC: ``sx_online_test``, the intake part, the shift group part,
+  the job delivery part and the layer walk part on the present RTL, and the
+  soft-buffer DMA part at its fourth attempt. The store bank part has not
+  finished.
+- Only six layouts have run with the current SDC. The SDC of
   dc4e149 counted the maximum input delay and the output delays from the
   ideal clock edge, and that of 59ba27d every port delay. The setup and
   hold slack of the other layouts' port paths under the current SDC has

@@ -479,7 +479,7 @@ edge. Those rows have not been laid out again with the current SDC.
 | `sx_shift_group_part` | 1 of the 25 groups of `sx_shift_network` | 9,302 | 0 | 1,185 / 0 | 969.3 / 1,349.5 | 149.7 / 70.9 | 0 | 13.4 min, 5.11 GB | passes (current SDC, RTL of 7da1c2f) |
 | `sx_store_bank_part` | 1 of the 2 banks of `sx_llr_store` | 18,997 | 126 | not reached | not reached | not reached | not reached | 50 min and 81 min | stopped twice in detailed placement |
 | `sx_store_group_part` | 1 of the 13 macro groups of a bank of `sx_llr_store`, with its share of the scatter | 8,509 | 10 | 807 / 2,809 | 816.5 / 1,266.1 | 30.1 / 5.7 | 0 | 68.5 min over two runs, 5.75 GB | passes (second attempt, 30 ps hold margin, RTL of 6d023b3; detailed routing resumed once after an out-of-memory kill) |
-| `sx_seq_walk_part` | the layer walk and base-graph ROM of `sx_layer_seq` | 8,358 | 0 | 939 / 0 | 75.9 / 362.2 | 73.0 / 48.4 | 0 | 109 min, 5.5 GB | passes (RTL before the first-gap encoders of the gapped orders) |
+| `sx_seq_walk_part` | the layer walk and base-graph ROM of `sx_layer_seq` | 8,610 | 0 | 965 / 0 | 56.7 / 352.9 | 95.3 / 47.6 | 0 | 45.3 min, 6.39 GB | passes (current SDC, RTL of 7da1c2f) |
 | `sx_out_sender_part` | the sender and payload buffer of `sx_crc_output` | 9,564 | 4 | 1,293 / 1,124 | 114.2 / 378.1 | 20.0 / 7.0 | 0 | 45 min, 4.6 GB | passes |
 | `sx_front_deliver_part` | the job delivery and job table of `sx_job_front` | 11,048 | 6 | 1,590 / 1,685 | 1,174.3 / 1,494.6 | 104.2 / 40.6 | 0 | 46.3 min, 6.45 GB | passes (current SDC, RTL of 7da1c2f) |
 | `sx_front_calc_part` | the first three stages of the job calculator of `sx_job_front` | 6,889 | 0 | 1,038 / 0 | 1,354.9 / 1,590.3 | 59.7 / 44.9 | 0 | 17 min, 3.0 GB | passes |
@@ -691,13 +691,13 @@ summary:
   RTL passed. The line now widens the bit through a concatenation. The rest
   of the RTL was searched only for casts of a one-bit select, and the
   gate-level decode is the check that would find another such difference.
-- Layout (`make pnr`): thirteen runs pass with the SDC of 59ba27d, four
-  with the SDC of dc4e149, and five with the current SDC, whose port delays
+- Layout (`make pnr`): twelve runs pass with the SDC of 59ba27d, four
+  with the SDC of dc4e149, and six with the current SDC, whose port delays
   all carry the clock tree's insertion delay: the online test unit, the
-  intake part, the shift group part and the job delivery part on the
-  present RTL, and the soft-buffer DMA part at its fourth attempt. The layer
-  walk, LLR reader, four-lane accumulation and combine pass parts ran on
-  RTL that has changed since (see the layout table). The parts that ran with
+  intake part, the shift group part, the job delivery part and the layer
+  walk part on the present RTL, and the soft-buffer DMA part at its fourth
+  attempt. The LLR reader, four-lane accumulation and combine pass parts ran
+  on RTL that has changed since (see the layout table). The parts that ran with
   the older SDCs have not been laid out again with the current SDC, so
   their port-path slacks under it are not measured: the runs with the SDC
   of dc4e149 allowed an input setup path 1,800 ps plus the insertion delay.
