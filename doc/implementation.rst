@@ -1780,8 +1780,9 @@ soft-buffer DMA part ran up to three at a time with ``PNR_CORES=3``. They
 and the layer-order ROM's run used the SDC of dc4e149, which counted the
 minimum input delay from the reference register and the maximum input delay
 and the output delays from the ideal clock edge. The soft-buffer DMA part's
-fourth attempt, ``sx_online_test``, the intake part, the shift group part,
-the job delivery part and the layer walk part ran with the current SDC (see Constraints), with
+fourth attempt, ``sx_online_test``, the node-processor lane, the intake part,
+the shift group part, the job delivery part and the layer walk part ran with
+the current SDC (see Constraints), with
 the core counts given with each below, and every other run used the SDC of
 59ba27d, which counted every port delay from the ideal clock edge. A result
 that says "RTL before" marks a part whose RTL has changed since its run, and
@@ -1821,11 +1822,11 @@ parasitics.
      - 209
      - 558
      - 254.1 / 444.9
-     - 54.3 / 34.9
+     - 70.6 / 34.9
      - 0
-     - 12 min
-     - 1.56 GB
-     - passed
+     - 5.1 min
+     - 1.61 GB
+     - passed (current SDC, RTL of 7da1c2f)
    * - ``sx_shift_group_part``
      - 9,302
      - 0
@@ -2151,13 +2152,15 @@ the repair map. Its worst hold path at both corners runs inside the epoch
 manager, from the open epoch's number into the oldest-epoch register
 (``u_epochs.oldest[7]``).
 
-The node-processor lane was laid out again on the current RTL, with two
-cores beside two other layouts at a load of about 17. It routed in four
-iterations (324, 54, 33 and 0 violations). Its worst setup path at WC runs
-through the lane from the input ``store_slot[0]`` to the output
-``store_state[8]``, which has 600 ps of the port budget, and its worst hold
-path at BC stays inside the lane, from ``q_value[5]`` to ``last_q[5]``. The
-earlier layout, on an older RTL, had 1,542 cells.
+The node-processor lane was laid out on the present RTL with the current
+SDC (``make pnr PNR_UNIT=sx_np_lane PNR_CORES=2``, beside another layout and
+a CI run). It routed in four iterations (324, 54, 33 and 0 violations). Its
+worst setup path at both corners runs through the lane from the input
+``store_slot[0]`` to the output ``store_state[8]``, which has 600 ps of the
+port budget, and its worst hold path at both corners stays inside the lane,
+from ``q_value[5]`` to ``last_q[5]``. The setup slacks and the BC hold slack
+are those of the run with the SDC of 59ba27d, because the path at each is
+inside the lane or from port to port.
 
 The shift group part was laid out on the present RTL with the current SDC
 (``make pnr PNR_UNIT=sx_shift_group_part PNR_CORES=6``, beside the
@@ -2933,19 +2936,18 @@ Not run
 
 These checks of the layout were not run or have no result:
 
-- Twenty-two layouts pass ``make pnr``. Twelve ran with the SDC of
-  59ba27d: the node-processor lane, the output sender part, the job
-  calculator part, the job setup and the four-lane accumulation part of
+- Twenty-two layouts pass ``make pnr``. Eleven ran with the SDC of
+  59ba27d: the output sender part, the job calculator part, the job setup and the four-lane accumulation part of
   ``sx_rate_recovery``, the HARQ planner, column
   staging, context table and combine pass parts, the lookaside front part
   and the LLR reader part, and the node-processor group part at its third
   attempt. Four ran with the SDC of dc4e149: the store group part, the
-  result writer part, the gather and the row walk part. Six ran with the
-  current SDC: ``sx_online_test``, the intake part, the shift group part,
-  the job delivery part and the layer walk part on the present RTL, and the
-  soft-buffer DMA part at its fourth attempt. The store bank part has not
-  finished.
-- Only six layouts have run with the current SDC. The SDC of
+  result writer part, the gather and the row walk part. Seven ran with the
+  current SDC: ``sx_online_test``, the node-processor lane, the intake part,
+  the shift group part, the job delivery part and the layer walk part on the
+  present RTL, and the soft-buffer DMA part at its fourth attempt. The store
+  bank part has not finished.
+- Only seven layouts have run with the current SDC. The SDC of
   dc4e149 counted the maximum input delay and the output delays from the
   ideal clock edge, and that of 59ba27d every port delay. The setup and
   hold slack of the other layouts' port paths under the current SDC has

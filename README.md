@@ -474,7 +474,7 @@ edge. Those rows have not been laid out again with the current SDC.
 | Unit or part | Stands for | Cells | Macros | Area, cells / macros (µm²) | Setup WC / BC (ps) | Hold WC / BC (ps) | Router DRC | Run time, peak memory | Result |
 |---|---|---|---|---|---|---|---|---|---|
 | `sx_online_test` | the whole unit | 14,536 | 0 | 1,850 / 0 | 1,070.2 / 1,450.4 | 95.6 / 45.7 | 0 | 14.9 min, 7.09 GB | passes (current SDC, RTL of 7da1c2f) |
-| `sx_np_lane` | 1 of the 400 lanes of `sx_np_array` | 1,702 | 0 | 209 / 0 | 254.1 / 444.9 | 54.3 / 34.9 | 0 | 12 min, 1.6 GB | passes |
+| `sx_np_lane` | 1 of the 400 lanes of `sx_np_array` | 1,702 | 0 | 209 / 0 | 254.1 / 444.9 | 70.6 / 34.9 | 0 | 5.1 min, 1.61 GB | passes (current SDC, RTL of 7da1c2f) |
 | `sx_np_group_part` | 1 of the 25 groups of `sx_np_array` with its share of the check store | 25,861 | 4 | 3,107 / 6,224 | 52.0 / 348.5 | 73.2 / 33.5 | 0 | 156 min, 13.1 GB | passes (third attempt with `PNR_CORES=6`, no other layout or full-core synthesis beside it; SDC of 59ba27d) |
 | `sx_shift_group_part` | 1 of the 25 groups of `sx_shift_network` | 9,302 | 0 | 1,185 / 0 | 969.3 / 1,349.5 | 149.7 / 70.9 | 0 | 13.4 min, 5.11 GB | passes (current SDC, RTL of 7da1c2f) |
 | `sx_store_bank_part` | 1 of the 2 banks of `sx_llr_store` | 18,997 | 126 | not reached | not reached | not reached | not reached | 50 min and 81 min | stopped twice in detailed placement |
@@ -691,11 +691,11 @@ summary:
   RTL passed. The line now widens the bit through a concatenation. The rest
   of the RTL was searched only for casts of a one-bit select, and the
   gate-level decode is the check that would find another such difference.
-- Layout (`make pnr`): twelve runs pass with the SDC of 59ba27d, four
-  with the SDC of dc4e149, and six with the current SDC, whose port delays
+- Layout (`make pnr`): eleven runs pass with the SDC of 59ba27d, four
+  with the SDC of dc4e149, and seven with the current SDC, whose port delays
   all carry the clock tree's insertion delay: the online test unit, the
-  intake part, the shift group part, the job delivery part and the layer
-  walk part on the present RTL, and the soft-buffer DMA part at its fourth
+  node-processor lane, the intake part, the shift group part, the job
+  delivery part and the layer walk part on the present RTL, and the soft-buffer DMA part at its fourth
   attempt. The LLR reader, four-lane accumulation and combine pass parts ran
   on RTL that has changed since (see the layout table). The parts that ran with
   the older SDCs have not been laid out again with the current SDC, so
