@@ -2159,8 +2159,9 @@ worst setup path at both corners runs through the lane from the input
 ``store_slot[0]`` to the output ``store_state[8]``, which has 600 ps of the
 port budget, and its worst hold path at both corners stays inside the lane,
 from ``q_value[5]`` to ``last_q[5]``. The setup slacks and the BC hold slack
-are those of the run with the SDC of 59ba27d, because the path at each is
-inside the lane or from port to port.
+equal those of the earlier run with the SDC of 59ba27d, because the path at
+each lies inside the lane or runs from port to port, where the insertion
+delays of the two port delays cancel.
 
 The shift group part was laid out on the present RTL with the current SDC
 (``make pnr PNR_UNIT=sx_shift_group_part PNR_CORES=6``, beside the
