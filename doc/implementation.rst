@@ -1781,8 +1781,8 @@ and the layer-order ROM's run used the SDC of dc4e149, which counted the
 minimum input delay from the reference register and the maximum input delay
 and the output delays from the ideal clock edge. The soft-buffer DMA part's
 fourth attempt, ``sx_online_test``, the node-processor lane, the intake part,
-the shift group part, the job delivery part and the layer walk part ran with
-the current SDC (see Constraints), with
+the shift group part, the job delivery part, the job calculator part and the
+layer walk part ran with the current SDC (see Constraints), with
 the core counts given with each below, and every other run used the SDC of
 59ba27d, which counted every port delay from the ideal clock edge. A result
 that says "RTL before" marks a part whose RTL has changed since its run, and
@@ -1954,12 +1954,12 @@ parasitics.
      - 0
      - 1,038
      - 2,870
-     - 1,354.9 / 1,590.3
-     - 59.7 / 44.9
+     - 1,219.6 / 1,516.6
+     - 94.6 / 44.9
      - 0
-     - 17 min
-     - 2.95 GB
-     - passed
+     - 16.5 min
+     - 3.15 GB
+     - passed (current SDC, RTL of 7da1c2f)
    * - ``sx_raterec_accum_part`` at 4 lanes a word
      - 17,927
      - 8
@@ -2276,13 +2276,15 @@ both corners runs from the input ``dispatch_handle[2]`` into the job table's
 registers, its worst hold path at WC from a reject code register to itself,
 and at BC from a link register (``next``) into a job table macro.
 
-The job calculator part ran with two cores under a reservation of 8 GB, with
-the shared settings. It routed in four iterations (1,592, 167, 90 and 0
-violations) and 10 minutes, at a peak of 3,017 MB in the router's log. Its
-worst setup path at both corners runs from the input ``in_valid`` into the
-work register of the segmentation stage, and its worst hold path at WC from
-the input ``in_job[253]`` into the same register. At BC the worst hold path
-stays inside the split stage, from the overflow flag of its LBRM divider
+The job calculator part was laid out on the present RTL with the current
+SDC and the shared settings (``make pnr PNR_UNIT=sx_front_calc_part
+PNR_CORES=2``, beside another layout and a CI run). It routed in four
+iterations (1,592, 167, 90 and 0 violations) in 11.8 minutes. Its worst
+setup path at both corners runs from the input ``in_valid`` into the work
+register of the segmentation stage, and its setup slack is 135 ps below that
+of the run with the SDC of 59ba27d, because the input delay now carries the
+clock tree's insertion delay. Its worst hold path at both corners stays
+inside the split stage, from the overflow flag of its LBRM divider
 (``u_lbrm_divider``) to its work register.
 
 The column staging part passed on its second attempt (``make pnr
@@ -2937,18 +2939,18 @@ Not run
 
 These checks of the layout were not run or have no result:
 
-- Twenty-two layouts pass ``make pnr``. Eleven ran with the SDC of
-  59ba27d: the output sender part, the job calculator part, the job setup and the four-lane accumulation part of
+- Twenty-two layouts pass ``make pnr``. Ten ran with the SDC of
+  59ba27d: the output sender part, the job setup and the four-lane accumulation part of
   ``sx_rate_recovery``, the HARQ planner, column
   staging, context table and combine pass parts, the lookaside front part
   and the LLR reader part, and the node-processor group part at its third
   attempt. Four ran with the SDC of dc4e149: the store group part, the
-  result writer part, the gather and the row walk part. Seven ran with the
+  result writer part, the gather and the row walk part. Eight ran with the
   current SDC: ``sx_online_test``, the node-processor lane, the intake part,
-  the shift group part, the job delivery part and the layer walk part on the
-  present RTL, and the soft-buffer DMA part at its fourth attempt. The store
-  bank part has not finished.
-- Only seven layouts have run with the current SDC. The SDC of
+  the shift group part, the job delivery part, the job calculator part and
+  the layer walk part on the present RTL, and the soft-buffer DMA part at
+  its fourth attempt. The store bank part has not finished.
+- Only eight layouts have run with the current SDC. The SDC of
   dc4e149 counted the maximum input delay and the output delays from the
   ideal clock edge, and that of 59ba27d every port delay. The setup and
   hold slack of the other layouts' port paths under the current SDC has
