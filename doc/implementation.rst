@@ -1781,8 +1781,8 @@ and the layer-order ROM's run used the SDC of dc4e149, which counted the
 minimum input delay from the reference register and the maximum input delay
 and the output delays from the ideal clock edge. The soft-buffer DMA part's
 fourth attempt, ``sx_online_test``, the node-processor lane, the intake part,
-the shift group part, the job delivery part, the job calculator part and the
-layer walk part ran with the current SDC (see Constraints), with
+the shift group part, the job delivery part, the job calculator part, the
+rate recovery's job setup and the layer walk part ran with the current SDC (see Constraints), with
 the core counts given with each below, and every other run used the SDC of
 59ba27d, which counted every port delay from the ideal clock edge. A result
 that says "RTL before" marks a part whose RTL has changed since its run, and
@@ -1899,12 +1899,12 @@ parasitics.
      - 0
      - 758
      - 1,970
-     - 1,426.9 / 1,630.5
+     - 1,292.4 / 1,582.3
      - 55.1 / 26.6
      - 0
-     - 28 min
-     - 4.9 GB
-     - passed
+     - 11.7 min
+     - 4.73 GB
+     - passed (current SDC, RTL of 7da1c2f)
    * - ``sx_lookaside_front_part``
      - 13,708
      - 0
@@ -2128,8 +2128,13 @@ hold path at both corners stays inside the intake, from a read pointer of
 the beat FIFO's lower slice (``u_beat_fifo_low.rd_ptr[2]``) into a register
 behind the FIFO.
 
-The HARQ planner part and the rate recovery's job setup pass with every net
-routed.
+The HARQ planner part passes with every net routed. The rate recovery's job
+setup was laid out on the present RTL with the current SDC (``make pnr
+PNR_UNIT=sx_raterec_setup PNR_CORES=2``, beside another layout and a CI
+run) and routed in six iterations (1,038, 94, 39, 3, 3 and 0 violations) in
+8.0 minutes. Its worst setup path at both corners runs from the input
+``in_valid`` into the setup's registers, and its worst hold path at both
+corners stays inside the setup (``a_rank`` to ``b_rank``).
 
 The four-lane part of the rate-recovery accumulation (``make pnr
 PNR_UNIT=sx_raterec_accum_part PNR_CORES=2``) has every net routed after six
@@ -2939,18 +2944,18 @@ Not run
 
 These checks of the layout were not run or have no result:
 
-- Twenty-two layouts pass ``make pnr``. Ten ran with the SDC of
-  59ba27d: the output sender part, the job setup and the four-lane accumulation part of
-  ``sx_rate_recovery``, the HARQ planner, column
-  staging, context table and combine pass parts, the lookaside front part
+- Twenty-two layouts pass ``make pnr``. Nine ran with the SDC of
+  59ba27d: the output sender part, the four-lane accumulation part of
+  ``sx_rate_recovery``, the HARQ planner, column staging, context table and combine pass parts, the lookaside front part
   and the LLR reader part, and the node-processor group part at its third
   attempt. Four ran with the SDC of dc4e149: the store group part, the
-  result writer part, the gather and the row walk part. Eight ran with the
+  result writer part, the gather and the row walk part. Nine ran with the
   current SDC: ``sx_online_test``, the node-processor lane, the intake part,
-  the shift group part, the job delivery part, the job calculator part and
-  the layer walk part on the present RTL, and the soft-buffer DMA part at
-  its fourth attempt. The store bank part has not finished.
-- Only eight layouts have run with the current SDC. The SDC of
+  the shift group part, the job delivery part, the job calculator part, the
+  job setup of ``sx_rate_recovery`` and the layer walk part on the present
+  RTL, and the soft-buffer DMA part at its fourth attempt. The store bank
+  part has not finished.
+- Only nine layouts have run with the current SDC. The SDC of
   dc4e149 counted the maximum input delay and the output delays from the
   ideal clock edge, and that of 59ba27d every port delay. The setup and
   hold slack of the other layouts' port paths under the current SDC has

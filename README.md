@@ -484,7 +484,7 @@ edge. Those rows have not been laid out again with the current SDC.
 | `sx_front_deliver_part` | the job delivery and job table of `sx_job_front` | 11,048 | 6 | 1,590 / 1,685 | 1,174.3 / 1,494.6 | 104.2 / 40.6 | 0 | 46.3 min, 6.45 GB | passes (current SDC, RTL of 7da1c2f) |
 | `sx_front_calc_part` | the first three stages of the job calculator of `sx_job_front` | 6,889 | 0 | 1,038 / 0 | 1,219.6 / 1,516.6 | 94.6 / 44.9 | 0 | 16.5 min, 3.15 GB | passes (current SDC, RTL of 7da1c2f) |
 | `sx_llr_intake_part` | `sx_llr_intake` with one of its eight LLR bit planes | 23,071 | 0 | 3,054 / 0 | 412.6 / 517.0 | 91.7 / 42.7 | 0 | 24.8 min, 10.82 GB | passes (current SDC, RTL of 7da1c2f, 25 % utilization) |
-| `sx_raterec_setup` | the job setup of `sx_rate_recovery` | 5,023 | 0 | 758 / 0 | 1,426.9 / 1,630.5 | 55.1 / 26.6 | 0 | 28 min, 4.9 GB | passes |
+| `sx_raterec_setup` | the job setup of `sx_rate_recovery` | 5,023 | 0 | 758 / 0 | 1,292.4 / 1,582.3 | 55.1 / 26.6 | 0 | 11.7 min, 4.73 GB | passes (current SDC, RTL of 7da1c2f) |
 | `sx_raterec_accum_part` | the accumulation of `sx_rate_recovery` at 4 lanes a word (`WORD_LANES`, 64 in the product) | 17,927 | 8 | 2,149 / 2,247 | 477.3 / 1,194.6 | 46.7 / 19.9 | 0 | 53 min, 7.0 GB | passes (the part at 4 lanes, before 16, RTL before the registered intake-buffer RAM slices) |
 | `sx_raterec_accum_part` | the accumulation at 16 lanes a word, with four of the six mux stages of its rotates | 41,667 after synthesis | 16 | not run | not run | not run | not run | not run | prepared, not run, expected to need more than two hours and more memory than was free |
 | `sx_raterec_walk_part` | the job setup and row walk of `sx_rate_recovery`, with a registered stand-in for the accumulation | 16,669 | 0 | 2,513 / 0 | 69.3 / 952.6 | 55.9 / 24.3 | 0 | 30.6 min, 6.36 GB | passes (RTL of 6d023b3) |
@@ -690,12 +690,12 @@ summary:
   RTL passed. The line now widens the bit through a concatenation. The rest
   of the RTL was searched only for casts of a one-bit select, and the
   gate-level decode is the check that would find another such difference.
-- Layout (`make pnr`): ten runs pass with the SDC of 59ba27d, four with
-  the SDC of dc4e149, and eight with the current SDC, whose port delays all
+- Layout (`make pnr`): nine runs pass with the SDC of 59ba27d, four with
+  the SDC of dc4e149, and nine with the current SDC, whose port delays all
   carry the clock tree's insertion delay: the online test unit, the
   node-processor lane, the intake part, the shift group part, the job
-  delivery part, the job calculator part and the layer walk part on the
-  present RTL, and the soft-buffer DMA part at its fourth
+  delivery part, the job calculator part, the rate recovery's job setup and
+  the layer walk part on the present RTL, and the soft-buffer DMA part at its fourth
   attempt. The LLR reader, four-lane accumulation and combine pass parts ran
   on RTL that has changed since (see the layout table). The parts that ran with
   the older SDCs have not been laid out again with the current SDC, so
