@@ -2946,9 +2946,9 @@ These checks of the layout were not run or have no result:
 
 - Twenty-two layouts pass ``make pnr``. Nine ran with the SDC of
   59ba27d: the output sender part, the four-lane accumulation part of
-  ``sx_rate_recovery``, the HARQ planner, column staging, context table and combine pass parts, the lookaside front part
-  and the LLR reader part, and the node-processor group part at its third
-  attempt. Four ran with the SDC of dc4e149: the store group part, the
+  ``sx_rate_recovery``, the HARQ planner, column staging, context table
+  and combine pass parts, the lookaside front part and the LLR reader part,
+  and the node-processor group part at its third attempt. Four ran with the SDC of dc4e149: the store group part, the
   result writer part, the gather and the row walk part. Nine ran with the
   current SDC: ``sx_online_test``, the node-processor lane, the intake part,
   the shift group part, the job delivery part, the job calculator part, the
