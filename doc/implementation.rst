@@ -363,7 +363,7 @@ runs a unit), the ROM mapped to 25,650 cells (2,550 µm²) with an estimated
 worst setup slack of 1,168.1 ps at the slow corner with the earlier layer
 orders (see below for the committed ones), and the gather to 22,861
 cells (3,134 µm²) with 1,599.8 ps. The gather passes its layout, and the
-first attempt at the ROM was stopped in detailed routing (see Layout
+ROM passes at its second attempt (see Layout
 below).
 
 The layer-order ROM holds 150,366 bits in gates, listed table by table at
@@ -1777,12 +1777,13 @@ cells' own area. Run time and peak memory are those of the whole flow
 (``time.log``, summed over a resumed layout's runs). The store group,
 result writer, gather and row walk runs and the third attempt at the
 soft-buffer DMA part ran up to three at a time with ``PNR_CORES=3``. They
-and the layer-order ROM's run used the SDC of dc4e149, which counted the
+and the first attempt at the layer-order ROM used the SDC of dc4e149, which counted the
 minimum input delay from the reference register and the maximum input delay
 and the output delays from the ideal clock edge. The soft-buffer DMA part's
 fourth attempt, ``sx_online_test``, the node-processor lane, the intake part,
 the shift group part, the job delivery part, the job calculator part, the
-rate recovery's job setup and the layer walk part ran with the current SDC (see Constraints), with
+rate recovery's job setup, the layer walk part and the layer-order ROM ran
+with the current SDC (see Constraints), with
 the core counts given with each below, and every other run used the SDC of
 59ba27d, which counted every port delay from the ideal clock edge. A result
 that says "RTL before" marks a part whose RTL has changed since its run, and
@@ -2072,16 +2073,16 @@ parasitics.
      - 9.52 GB
      - passed, resumed once after an out-of-memory kill
    * - ``sx_layer_rom``
-     - 24,677 placed
+     - 24,918
      - 0
-     - 2,575
-     - not reached
-     - 644.6 after global routing
-     - no violation after global routing
-     - 28,749 after the first router iteration
-     - 31 min, stopped
-     - 8.6 GB
-     - stopped in detailed routing (first attempt)
+     - 2,563
+     - 10,716
+     - 442.4 / 1,084.9
+     - 103.6 / 49.1
+     - 0
+     - 71.5 min
+     - 11.01 GB
+     - passed at the second attempt (current SDC, RTL of 7da1c2f)
 
 The lookaside front part passes at 30 % utilization with a setup margin of
 50 ps in timing repair, on three cores beside another layout. Its first
@@ -2390,13 +2391,17 @@ into the stand-in's read-data register. The accumulation part at 16 lanes
 a word (41,667 cells and 16 macros) has been synthesized by the flow and not
 laid out.
 
-The layer-order ROM ran once, late, on the RTL of 6d023b3 at the shared
-34 % utilization. It placed 24,677 cells, and global routing gave a worst
-setup slack of 644.6 ps with no hold violation, but the first iteration of
-detailed routing left 28,749 violations (20.7 minutes at 8.6 GB), and the
-run was stopped in the second because it could not finish in the session.
-The next attempt should run alone at a lower utilization and placement
-density, as the intake part did.
+The layer-order ROM runs at 25 % utilization and a place density of 0.40,
+set in its own block of ``syn/config.mk``, because its first attempt, at
+the shared 34 % on the RTL of 6d023b3, left 28,749 violations after the
+first iteration of detailed routing and was stopped. The second attempt
+(``make pnr PNR_UNIT=sx_layer_rom PNR_CORES=4``, on the present RTL with the
+current SDC, beside other layouts and a CI run) routed in eight iterations
+(21,921, 7,352, 6,745, 322, 11, 2, 2 and 0 violations) in 59.6 of the
+flow's 71.5 minutes, at a peak of 11.0 GB. Its worst setup path at both
+corners runs from the input ``write_order_addr[3]`` into the order index
+register of the write side, and its worst hold path at both corners is the
+hold of a layer-edge base register (``layer_edge_base[13]``) on itself.
 
 The context table part and the combine pass part ran side by side on two
 cores each and pass. The context table part has its worst setup path at WC
@@ -2944,26 +2949,26 @@ Not run
 
 These checks of the layout were not run or have no result:
 
-- Twenty-two layouts pass ``make pnr``. Nine ran with the SDC of
+- Twenty-three layouts pass ``make pnr``. Nine ran with the SDC of
   59ba27d: the output sender part, the four-lane accumulation part of
   ``sx_rate_recovery``, the HARQ planner, column staging, context table
   and combine pass parts, the lookaside front part and the LLR reader part,
-  and the node-processor group part at its third attempt. Four ran with the SDC of dc4e149: the store group part, the
-  result writer part, the gather and the row walk part. Nine ran with the
-  current SDC: ``sx_online_test``, the node-processor lane, the intake part,
-  the shift group part, the job delivery part, the job calculator part, the
-  job setup of ``sx_rate_recovery`` and the layer walk part on the present
-  RTL, and the soft-buffer DMA part at its fourth attempt. The store bank
-  part has not finished.
-- Only nine layouts have run with the current SDC. The SDC of
+  and the node-processor group part at its third attempt. Four ran with the
+  SDC of dc4e149: the store group part, the result writer part, the gather
+  and the row walk part. Ten ran with the current SDC: ``sx_online_test``,
+  the node-processor lane, the intake part, the shift group part, the job
+  delivery part, the job calculator part, the job setup of
+  ``sx_rate_recovery``, the layer walk part and the layer-order ROM on the
+  present RTL, and the soft-buffer DMA part at its fourth attempt. The store
+  bank part has not finished.
+- Only ten layouts have run with the current SDC. The SDC of
   dc4e149 counted the maximum input delay and the output delays from the
   ideal clock edge, and that of 59ba27d every port delay. The setup and
   hold slack of the other layouts' port paths under the current SDC has
   not been measured.
 - The accumulation part at 16 lanes a word is prepared (synthesis by the
   flow) but has not been laid out, because it is expected to need more than
-  two hours and more memory than was free beside the other layouts. The layer-order ROM's first attempt was stopped in detailed
-  routing (see Layout above).
+  two hours and more memory than was free beside the other layouts.
 - The rate recovery's accumulation is laid out only at four lanes a word,
   with two of the six mux stages of its lane rotates and combiner window.
   ``sx_intake_dma`` is laid out only through its part with a job queue of

@@ -464,7 +464,7 @@ register of the design, so that after clock tree synthesis it carries the
 insertion delay of the design's own tree, as the register on the far side of
 the port would, and a path from a port to a register has exactly its
 1,800 ps. Rows marked "current SDC" ran with it. The store group, result
-writer, gather, row walk and layer-order ROM runs used the SDC of dc4e149,
+writer, gather and row walk runs used the SDC of dc4e149,
 which counted the minimum input delay that way but the maximum input delay
 and the output delays from the ideal clock edge, so their input setup checks
 allowed 1,800 ps plus the insertion delay. Every other row that ran used
@@ -497,7 +497,7 @@ edge. Those rows have not been laid out again with the current SDC.
 | `sx_intake_dma_part` | `sx_intake_dma` with a job queue of 8 | 20,345 | 16 | 2,452 / 4,494 | 442.0 / 529.2 | 48.5 / 8.4 | 0 | 61 min, 8.9 GB | passes (second attempt, hold-buffer limit raised to 50 %, RTL before the buffer pointer copies of each macro row) |
 | `sx_out_dma_part` | `sx_out_dma` with 4 queued jobs, completion slots and bursts | 24,849 | 8 | 3,501 / 2,247 | 220.6 / 428.8 | 62.5 / 0.3 | 0 | 108.3 min over two runs (about 23 min of it paused), 9.52 GB | passes (macros placed by hand, RTL of 6d023b3; detailed routing resumed after an out-of-memory kill) |
 | `sx_out_gather` | the gather of `sx_crc_output`, whole | 22,075 | 0 | 3,172 / 0 | 1,427.6 / 1,601.9 | 97.3 / 41.7 | 0 | 129.5 min over two runs, 9.44 GB | passes (RTL of 6d023b3; detailed routing resumed after an out-of-memory kill) |
-| `sx_layer_rom` | the layer-order ROM of `sx_layer_seq`, whole | 24,677 placed | 0 | 2,575 / 0 | 644.6 after global routing | no violation after global routing | 28,749 after the first router iteration | 31 min, 8.6 GB, stopped in detailed routing | first attempt (RTL of 6d023b3, 34 % utilization), stopped at the end of the session in its second router iteration; next step a lower utilization and placement density, as for the intake part |
+| `sx_layer_rom` | the layer-order ROM of `sx_layer_seq`, whole | 24,918 | 0 | 2,563 / 0 | 442.4 / 1,084.9 | 103.6 / 49.1 | 0 | 71.5 min, 11.01 GB | passes (second attempt, current SDC, RTL of 7da1c2f, 25 % utilization) |
 
 Rows that name no commit ran on 50d1201 or later, the lane, calculator,
 four-lane accumulation, HARQ and lookaside rows on fa0d56a with the
@@ -691,11 +691,11 @@ summary:
   of the RTL was searched only for casts of a one-bit select, and the
   gate-level decode is the check that would find another such difference.
 - Layout (`make pnr`): nine runs pass with the SDC of 59ba27d, four with
-  the SDC of dc4e149, and nine with the current SDC, whose port delays all
+  the SDC of dc4e149, and ten with the current SDC, whose port delays all
   carry the clock tree's insertion delay: the online test unit, the
   node-processor lane, the intake part, the shift group part, the job
-  delivery part, the job calculator part, the rate recovery's job setup and
-  the layer walk part on the present RTL, and the soft-buffer DMA part at its fourth
+  delivery part, the job calculator part, the rate recovery's job setup,
+  the layer walk part and the layer-order ROM on the present RTL, and the soft-buffer DMA part at its fourth
   attempt. The LLR reader, four-lane accumulation and combine pass parts ran
   on RTL that has changed since (see the layout table). The parts that ran with
   the older SDCs have not been laid out again with the current SDC, so
@@ -708,9 +708,8 @@ summary:
   one macro group with its scatter, which passes at its second attempt with
   a 30 ps hold margin. The gather of the output unit and the result writer
   part pass, and so does the row walk part of the rate recovery. The
-  accumulation at 16 lanes a word is prepared but has no layout, and the
-  layer-order ROM's first attempt was stopped in detailed routing with
-  28,749 violations after its first router iteration. At BC the flow warns
+  accumulation at 16 lanes a word is prepared but has no layout. The
+  layer-order ROM passes at its second attempt, at 25 % utilization. At BC the flow warns
   that three arcs of the fast library are missing from the slow one.
 - Gate-level simulation (`make gls`): the decode and the reset-from-X
   check pass on the netlist of 50045a3, whose RTL is the present RTL. The
