@@ -607,8 +607,8 @@ full-core synthesis and soak runs beside it, and passed: 1,091 lines pass,
 the 21 failing lines are all listed known issues, 30 mutant rows give 26
 killed, 2 proved and 2 waived, coverage is 98.8 % of lines and 98.4 % of
 branches with 67 of 67 cover points, and 20 of 20 proofs pass. The later
-commits change documents, the comment lines of `dv/known_issues.txt` and a
-layout setting of `syn/config.mk` only. A clean clone of 8dd1ec6, whose tree differs
+commits change documents, the text of `dv/known_issues.txt` outside the
+lines of CI targets and a layout setting of `syn/config.mk` only. A clean clone of 8dd1ec6, whose tree differs
 from 0d2ece6 in documents and that layout setting only, under `taskset -c 0,1` with `TEST_JOBS=2`
 and an empty HOME, took 63.5 minutes (`make -j3 lint elab test` 3,417 s,
 `make coverage` 7 s, `make formal` 386 s) against the 120-minute limit of
