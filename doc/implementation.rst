@@ -1782,8 +1782,8 @@ minimum input delay from the reference register and the maximum input delay
 and the output delays from the ideal clock edge. The soft-buffer DMA part's
 fourth attempt, ``sx_online_test``, the node-processor lane, the intake part,
 the shift group part, the job delivery part, the job calculator part, the
-rate recovery's job setup, the layer walk part and the layer-order ROM ran
-with the current SDC (see Constraints), with
+rate recovery's job setup, the combine pass part, the layer walk part and
+the layer-order ROM ran with the current SDC (see Constraints), with
 the core counts given with each below, and every other run used the SDC of
 59ba27d, which counted every port delay from the ideal clock edge. A result
 that says "RTL before" marks a part whose RTL has changed since its run, and
@@ -2007,16 +2007,16 @@ parasitics.
      - 6.8 GB
      - passed
    * - ``sx_harq_pass_part``
-     - 14,624
+     - 14,430
      - 0
-     - 1,993
-     - 5,283
-     - 42.6 / 336.7
-     - 23.2 / 31.0
+     - 1,957
+     - 5,240
+     - 40.6 / 339.0
+     - 67.2 / 33.9
      - 0
-     - 30 min
-     - 5.4 GB
-     - passed (RTL before the stored beat came straight from the slot RAM)
+     - 14.7 min
+     - 5.54 GB
+     - passed (current SDC, RTL of 7da1c2f)
    * - ``sx_store_group_part``
      - 8,509
      - 10
@@ -2408,11 +2408,14 @@ cores each and pass. The context table part has its worst setup path at WC
 (33.5 ps) from the input ``flag_slot[0]`` through the 128-way flag select to
 the output ``flag_wr_err``, a path through the part with 600 ps of the port
 budget, and its worst hold path at BC (13.8 ps) into a parameter RAM macro.
-The combine pass part has its worst setup path at WC (42.6 ps) from the
-input ``head_item[33]`` to the output ``ibuf_rd_en``, also a path through
-the part. That layout was made before the pass took the stored beat straight
-from the slot RAM, so its input ``slot_rd_data`` now meets the adders
-instead of a register, and that path has not been laid out.
+The combine pass part was laid out on the present RTL, in which the pass
+takes the stored beat straight from the slot RAM, with the current SDC
+(``make pnr PNR_UNIT=sx_harq_pass_part PNR_CORES=4``, beside another
+layout). It routed in four iterations (2,806, 200, 119 and 0 violations) in
+9.0 minutes. Its worst setup path at both corners (40.6 ps at WC) runs from
+the input ``head_item[33]`` to the output ``ibuf_rd_en``, also a path
+through the part, and its worst hold path at both corners stays inside the
+pass, between two of its pipeline registers (``info_p1`` to ``info_p2``).
 
 Intake and rate recovery
 ------------------------
@@ -2949,19 +2952,19 @@ Not run
 
 These checks of the layout were not run or have no result:
 
-- Twenty-three layouts pass ``make pnr``. Nine ran with the SDC of
+- Twenty-three layouts pass ``make pnr``. Eight ran with the SDC of
   59ba27d: the output sender part, the four-lane accumulation part of
-  ``sx_rate_recovery``, the HARQ planner, column staging, context table
-  and combine pass parts, the lookaside front part and the LLR reader part,
-  and the node-processor group part at its third attempt. Four ran with the
+  ``sx_rate_recovery``, the HARQ planner, column staging and context table
+  parts, the lookaside front part and the LLR reader part, and the
+  node-processor group part at its third attempt. Four ran with the
   SDC of dc4e149: the store group part, the result writer part, the gather
-  and the row walk part. Ten ran with the current SDC: ``sx_online_test``,
-  the node-processor lane, the intake part, the shift group part, the job
-  delivery part, the job calculator part, the job setup of
-  ``sx_rate_recovery``, the layer walk part and the layer-order ROM on the
-  present RTL, and the soft-buffer DMA part at its fourth attempt. The store
+  and the row walk part. Eleven ran with the current SDC:
+  ``sx_online_test``, the node-processor lane, the intake part, the shift
+  group part, the job delivery part, the job calculator part, the job setup
+  of ``sx_rate_recovery``, the combine pass part, the layer walk part and
+  the layer-order ROM on the present RTL, and the soft-buffer DMA part at its fourth attempt. The store
   bank part has not finished.
-- Only ten layouts have run with the current SDC. The SDC of
+- Only eleven layouts have run with the current SDC. The SDC of
   dc4e149 counted the maximum input delay and the output delays from the
   ideal clock edge, and that of 59ba27d every port delay. The setup and
   hold slack of the other layouts' port paths under the current SDC has

@@ -491,7 +491,7 @@ edge. Those rows have not been laid out again with the current SDC.
 | `sx_harq_plan_part` | the planner of `sx_harq_combiner` | 14,599 | 0 | 2,248 / 0 | 246.1 / 438.4 | 30.7 / 47.3 | 0 | 51 min, 5.8 GB | passes |
 | `sx_harq_stage_part` | the column staging of `sx_harq_combiner`, one bit plane, with the pass's staging queue | 21,522 | 0 | 2,729 / 0 | 292.4 / 459.1 | 45.1 / 50.9 | 0 | 61 min, 6.7 GB | passes |
 | `sx_harq_ctx_part` | the context table of `sx_harq_combiner`, the lower 128 of its 256 slots | 17,703 | 6 | 2,235 / not recorded | 33.5 / 317.9 | 35.2 / 13.8 | 0 | 50 min, 6.8 GB | passes |
-| `sx_harq_pass_part` | the combine pass of `sx_harq_combiner`, 16 of its 64 LLR lanes | 14,624 | 0 | 1,993 / 0 | 42.6 / 336.7 | 23.2 / 31.0 | 0 | 30 min, 5.4 GB | passes (RTL before the stored beat came straight from the slot RAM) |
+| `sx_harq_pass_part` | the combine pass of `sx_harq_combiner`, 16 of its 64 LLR lanes | 14,430 | 0 | 1,957 / 0 | 40.6 / 339.0 | 67.2 / 33.9 | 0 | 14.7 min, 5.54 GB | passes (current SDC, RTL of 7da1c2f) |
 | `sx_sb_dma_part` | the whole soft-buffer DMA of `sx_harq_combiner` | 22,281 | 24 | 2,873 / 6,742 | 265.6 / 443.9 | 80.7 / 18.6 | 0 | 170.8 min over two runs, 18.25 GB | passes (fourth attempt, current SDC, 30 ps hold margin, macros placed by hand, RTL of eda011e; detailed routing resumed once after an out-of-memory kill) |
 | `sx_lookaside_front_part` | `sx_front_ring_regs`, `sx_front_ring` and `sx_host_arbiter` of the lookaside top | 13,708 | 0 | 1,921 / 0 | 16.2 / 323.1 | 38.3 / 48.3 | 0 | 35 min, 5.5 GB | passes (second attempt, 30 % utilization, 50 ps repair margin) |
 | `sx_intake_dma_part` | `sx_intake_dma` with a job queue of 8 | 20,345 | 16 | 2,452 / 4,494 | 442.0 / 529.2 | 48.5 / 8.4 | 0 | 61 min, 8.9 GB | passes (second attempt, hold-buffer limit raised to 50 %, RTL before the buffer pointer copies of each macro row) |
@@ -690,14 +690,15 @@ summary:
   RTL passed. The line now widens the bit through a concatenation. The rest
   of the RTL was searched only for casts of a one-bit select, and the
   gate-level decode is the check that would find another such difference.
-- Layout (`make pnr`): nine runs pass with the SDC of 59ba27d, four with
-  the SDC of dc4e149, and ten with the current SDC, whose port delays all
+- Layout (`make pnr`): eight runs pass with the SDC of 59ba27d, four with
+  the SDC of dc4e149, and eleven with the current SDC, whose port delays all
   carry the clock tree's insertion delay: the online test unit, the
   node-processor lane, the intake part, the shift group part, the job
   delivery part, the job calculator part, the rate recovery's job setup,
-  the layer walk part and the layer-order ROM on the present RTL, and the soft-buffer DMA part at its fourth
-  attempt. The LLR reader, four-lane accumulation and combine pass parts ran
-  on RTL that has changed since (see the layout table). The parts that ran with
+  the combine pass part, the layer walk part and the layer-order ROM on the
+  present RTL, and the soft-buffer DMA part at its fourth
+  attempt. The LLR reader and four-lane accumulation parts ran on RTL that
+  has changed since (see the layout table). The parts that ran with
   the older SDCs have not been laid out again with the current SDC, so
   their port-path slacks under it are not measured: the runs with the SDC
   of dc4e149 allowed an input setup path 1,800 ps plus the insertion delay.
