@@ -309,7 +309,7 @@ first transmissions ahead of the timed retransmissions have the same E, and
 that case runs all its jobs in one epoch. The lookaside streams run the same
 cases with the LLRs read from host memory after 200 cycles, every job
 queued before CTRL.ENABLE is set, timed at the core's LLR input as on the
-inline top. A code block's last soft-buffer burst now ends at the beat that
+inline top. A code block's last soft-buffer burst ends at the beat that
 holds position Ncb - 1, so E = Ncb = 25,344 writes 396 beats, and with 20 %
 of write cycles refused the combine is bounded at 0.8 x 64 = 51.2 LLRs a
 clock (review finding DR-3). The retransmission figures of `test-harq`
@@ -386,8 +386,9 @@ rate-recovery register (`wait_valid` in the inline top, `tail_busy` in the
 lookaside top) through the intake's chunk-store write test into its chunk
 store, as on 1ad0e25. The path that limited the runs of fa0d56a and
 9e349be, from the array's group-test beat register to the read enable of
-all 69 Q RAM macros, is gone, because each of the twelve Q RAM slices
-registers its own enables and addresses a cycle early. The worst path of the
+all 69 Q RAM macros, does not occur on 50045a3, because each of the twelve
+Q RAM slices registers its own enables and addresses a cycle early. The
+worst path of the
 lookaside top runs from `apb_paddr[0]` through the ring registers' address
 decode and the core's register decode to `apb_pslverr`, port to port within
 the 1,200 ps input and output budgets of `syn/constraint.sdc`. The inline
@@ -429,7 +430,7 @@ group registers its column index and slot (see the macro fan-out paragraph
 below).
 
 Every synthesis run lists the drivers of more than eight macro input pins
-(`macro_fanout.rpt`). The store now splits each macro group into parts of at
+(`macro_fanout.rpt`). The store splits each macro group into parts of at
 most three columns with their own address and enable registers, the lookaside
 LLR reader keeps a copy of its buffer pointers for each macro row, the
 result writer keeps the two half flags of a beat out of its macros, and the
@@ -687,7 +688,8 @@ summary:
   zero-extend it as the language requires. The combiner's read address in
   `sx_raterec_accum` had this pattern, so a synthesized netlist read the
   wrong intake-buffer word for odd rank words while every simulation of the
-  RTL passed. The line now widens the bit through a concatenation. The rest
+  RTL passed. In the present RTL the line widens the bit through a
+  concatenation. The rest
   of the RTL was searched only for casts of a one-bit select, and the
   gate-level decode is the check that would find another such difference.
 - Layout (`make pnr`): eight runs pass with the SDC of 59ba27d, four with
