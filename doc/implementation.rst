@@ -275,13 +275,13 @@ its three siblings beside the flow's reports.
 The flow counts a constant table against ``SYNTH_MEMORY_MAX_BITS`` although
 it maps to gates, so the limit is raised to admit the tables. ``make synth``
 still refuses a written array over 4,096 bits that is not on a macro. Run
-``make synth`` on a unit before its layout, because the flow alone no longer
-catches such an array.
+``make synth`` on a unit before its layout, because the flow alone does not
+catch such an array.
 
 Detailed placement may move a cell by up to 200 µm. Under the tool's default
 limit, 18 cells next to the macros of ``sx_rate_recovery`` (buffers added by
 the resizer and cells on the macro pins) found no legal site (DPL-0036).
-The whole ``sx_rate_recovery`` has not been laid out again with the new
+The whole ``sx_rate_recovery`` has not been laid out under this
 limit; its accumulation part passes under it. In the
 store bank part, whose global placement left 8,532 cells on its macros,
 detailed placement under this limit had not finished after 21 minutes.
@@ -577,7 +577,7 @@ otherwise, so the reader, result writer and soft-buffer DMA parts load
 to raise the limit to 50 % (``SX_MAX_BUFFER_PERCENT`` in ``syn/config.mk``).
 The hook is copied into the layout's work folder with the other settings. The
 passing run of the reader part read the same file from the repository. Every
-port delay now carries the insertion delay of the part's own clock tree (see
+port delay carries the insertion delay of the part's own clock tree (see
 Constraints).
 
 A part can replace a module of the RTL by a stand-in, a file of the same name
@@ -872,7 +872,7 @@ lookaside top (19.9 ps), both within the 1,200 ps input and output budgets of
 path started at the array's group-test beat register (``test_beat``) and ended
 at the read enable of the Q RAM (``np.p2_valid || test_ram_read`` in
 ``sx_np_array``), where one ``NAND2x1`` drove all 69 ``fakeregfile_128x64``
-macros of the Q RAM (345 fF) in 2,231 ps. Each Q RAM slice now registers its
+macros of the Q RAM (345 fF) in 2,231 ps. Each Q RAM slice registers its
 own read enable (see below).
 
 The units of the two runs of fa0d56a are given below, each timed in its own
@@ -1098,7 +1098,7 @@ The second run, before that change, gave a worst slack of -1,554.4 ps on 813
 endpoints, all of them address pins of the array's check-store macros. The
 address select (``check_read ? np.p1_next_row : row_q[store_slot]``) took its
 select from the sequencer's ``p1_next_valid``, and each of its two gates
-drove 58 to 66 macro address pins. The check store is now split into ten
+drove 58 to 66 macro address pins. The check store is split into ten
 slices of three macro columns (768 bits, the last one 288), and each slice
 registers its own enable, write select and address beside its macros, so no
 register drives more than six macros. These are formed a cycle ahead from
@@ -1109,11 +1109,10 @@ with a row written in the same cycle forwarded. Every read and write of the
 store keeps its cycle, and the checker ``sx_np_array_chk`` compares the
 registered access with the one formed in its own cycle. The sequencer masks
 the early valid with the end of the run (``run_end``), which clears its
-delay line. The macro count is unchanged.
+delay line. The split adds no macro.
 
-The Q RAM read enable was formed as ``np.p2_valid || test_ram_read`` and
-one gate drove it to all 69 macros, from the array's group-test beat
-register (``test_beat``). The Q RAM is now split into twelve slices of six
+To avoid one gate driving the Q RAM read enable (``np.p2_valid ||
+test_ram_read``) to all 69 macros, the Q RAM is split into twelve slices of six
 macro columns (384 bits, the last one 186), and each slice registers its own
 read enable and read address beside its macros. These are formed a cycle
 ahead from the sequencer's phase 2 fields of the next cycle
@@ -1122,24 +1121,25 @@ ahead from the sequencer's phase 2 fields of the next cycle
 stage before the lanes. ``sx_np_array_chk`` asserts that the early fields
 turn into the phase 2 fields a cycle later and that every registered read
 equals the read of its cycle (``a_p2_next_valid``, ``a_p2_next_qaddr``,
-``a_qram_read``). The macro count is unchanged. The full-core runs of
-1ad0e25 and 50045a3 hold this change.
+``a_qram_read``). The split adds no macro. The full-core runs of
+1ad0e25 and 50045a3 include these slices.
 
 The Q RAM write enable and entry address (``column_normal_q ||
-test_column_q``, and the test entry or ``column_qaddr_q``) also reached all
-69 macros from one gate each. Each slice now registers its own write enable
+test_column_q``, and the test entry or ``column_qaddr_q``) would also reach all
+69 macros from one gate each, so each slice registers its own write enable
 and entry address a cycle ahead, from the arriving column (``np.p1_valid``
 and ``np.p1_qaddr``) and from the group-test column beat. The sign store is
 split into seven slices of one macro column (64 lanes, the last one 16), of
 five macros each, and each slice registers its own read and write enables
 and edge addresses. The read is formed from the sequencer's phase 1 fields
-two cycles ahead, which now carry the edge as well (``p1_early_edge`` of
-``sx_np_if``). The write address used to come from the Q RAM word, which
-held the edge of its entry, so it had no value a cycle ahead. The edges now
-sit in a flop RAM of 64 entries of their own (``u_edge_ram``), read with the
+two cycles ahead, which carry the edge as well (``p1_early_edge`` of
+``sx_np_if``). The write address is not taken from the Q RAM word, because
+that read has no value a cycle ahead.
+The edges sit in a flop RAM of 64 entries of their own (``u_edge_ram``),
+read with the
 phase 2 fields a cycle ahead, and a column written in that cycle is
 forwarded, because the Q RAM read of the next cycle would see it. The Q RAM
-word is now 4,400 bits (the last slice 176) and keeps 69 macros.
+word is 4,400 bits (the last slice 176) and uses 69 macros.
 ``sx_np_array_chk`` asserts that every registered Q RAM write equals the
 column write of its cycle (``a_qram_write``), that every sign read a column
 needs is in the registers with its edge (``a_sign_read_registered``) and
@@ -1259,7 +1259,8 @@ held back by one gate that drives a net into hundreds of instances:
      - 8,003
      - the shift amounts (``high_shift``, ``low_shift``), fanout 1,601
 
-The array and the shift network have been changed since this run. In the
+The array and the shift network of the present RTL differ from those of
+this run. In the
 array, every control that reaches the lanes (offset, valid, fresh layer,
 iteration zero, enable, sign valid and the store and parity slots) leaves a
 register in each ``sx_np_group``, loaded from its value a cycle ahead, and
@@ -1303,12 +1304,13 @@ that drive such a signal keep before the first ``opt``, so ``opt_merge``
 leaves them apart. The ``wreduce`` pass does not look at the attribute. It
 folds the bits of one flop cell that share a D input, and the 25 bits of the
 leg mode (``leg_mode_q``), which all take ``test.active && test.leg``, are
-one cell after ``proc``, so they became one flop. ``syn/synth.tcl`` now runs
+one cell after ``proc``, so a plain ``wreduce`` makes them one flop.
+``syn/synth.tcl`` runs
 ``wreduce`` on everything but the kept objects (``wreduce a:keep %n``), and
 the leg mode keeps one flop per group. With this, ``make synth
 UNIT=sx_shift_top`` gives 369,422 cells, 22,760 flops, 42,163 µm² and a
 worst slack of 1,189.4 ps (register to register 2,267.3 ps), with Yosys
-97 s and OpenSTA 99 s. An earlier run without the change gave 369,413 cells
+97 s and OpenSTA 99 s. A run with a plain ``wreduce`` gave 369,413 cells
 and 22,736 flops with the same slack. The worst path carries a test vector from ``test_data`` through the first stage
 into a slice's stage register, within the 1,200 ps input delay. A report
 from the lane-test ports on the same netlist (OpenSTA, outside ``make
@@ -1478,7 +1480,7 @@ Failing paths
 The first unit runs failed the estimate on these paths: the store before
 its addresses were registered beside each macro group, and the combiner in
 the run of the synthesis table above, before its context lookup was
-registered. Each path has been fixed in the RTL, and both units meet the
+registered. Each path is fixed in the present RTL, and both units meet the
 clock in their later runs. Levels count the cells on the path.
 
 .. list-table::
@@ -1502,7 +1504,7 @@ clock in their later runs. Levels count the cells on the path.
        enable from the next state of its bank select, so the read latency
        does not change. Made: each bank is 13 groups of macros, each with its
        own address, enable and write-data registers fed a cycle early, and
-       the unit now meets the clock (+493.6 ps).
+       the unit meets the clock (+493.6 ps).
    * - ``sx_llr_store``
      - from ``load_bank`` through the write-address select of the store to
        ``written[82]`` of bank 0. One inverter drives ``bank_wr_addr[0]`` to
@@ -1518,7 +1520,7 @@ clock in their later runs. Levels count the cells on the path.
      - -578.0 (2,378.0 ps against 1,800 ps)
      - 23
      - Take the request into a register and answer ``ctx_ready`` from the
-       state of that register alone, so the ready no longer depends on the
+       state of that register alone, so the ready does not depend on the
        slot lookup in the same cycle. Made: the context table registers the
        flags of the requested slot in the request cycle and checks the
        parameters in the next, so ``ctx_ready`` leaves flops only, and
@@ -1653,7 +1655,8 @@ delivery and dispatch changed after its run. A layout part is named as it is
      - The slot RAM is split into one RAM per row of eight macros, and each
        row registers its own read and write enables and addresses. The
        write is registered from the AXI read handshake, where the beat
-       count now advances, and lands in the same cycle as before. The read
+       count advances, and lands in the cycle of the unregistered write.
+       The read
        is registered from the pass's request, and the pass adds the stored
        beat straight from the RAM in the stage that held its register
        before, so the pass keeps its depth and ``test-harq`` its combine
@@ -2225,7 +2228,7 @@ the 61,320 instances stood on macros, because the macro placer spread the
 load of about 24, because routing could not have finished in the time left.
 With two attempts made, the part is listed in ``dv/known_issues.txt``.
 
-The store is now laid out through ``sx_store_group_part``, one of the 13
+The store is laid out through ``sx_store_group_part``, one of the 13
 macro groups of a bank with its share of the scatter (see Layout parts),
 because the whole bank needs about 12,000 ports and a die that the flow did
 not place in 81 minutes. The part has 5,494 cells after the flow's synthesis
@@ -2288,7 +2291,8 @@ PNR_CORES=2``, beside another layout and a CI run). It routed in four
 iterations (1,592, 167, 90 and 0 violations) in 11.8 minutes. Its worst
 setup path at both corners runs from the input ``in_valid`` into the work
 register of the segmentation stage, and its setup slack is 135 ps below that
-of the run with the SDC of 59ba27d, because the input delay now carries the
+of the run with the SDC of 59ba27d, because the input delay of the current
+SDC carries the
 clock tree's insertion delay. Its worst hold path at both corners stays
 inside the split stage, from the overflow flag of its LBRM divider
 (``u_lbrm_divider``) to its work register.
@@ -2310,7 +2314,7 @@ flow's synthesis (core 5,213 µm²) it reached a worst setup slack of
 stopped in the first iteration of detailed routing after 33 minutes at a
 peak of 4.7 GB, because it could not meet setup. In the unit this path runs
 from the pass's staging queue to its read pointer, and the plans come from
-the planner's registers, so the part now holds both (see Layout parts).
+the planner's registers, so the part holds both (see Layout parts).
 
 The soft-buffer DMA part passed at its fourth attempt. The first two
 stopped in clock tree synthesis after 6 minutes each. In the first, with the
@@ -2503,7 +2507,7 @@ address and a second write source for every RAM bank. The rate recovery row
 of the synthesis table above predates these changes. After them, ``make
 synth UNITS=sx_rate_recovery`` gave 162,678 cells, 14,000 flops, 64 macros,
 36,779 µm², a worst slack of 250.6 ps (from the combiner's ``rd_buffer``
-port through the rank map to a RAM address, now a three-way select) and a
+port through the rank map to a RAM address, a three-way select) and a
 register slack of 1,495.0 ps. The intake row of that table is of the
 present RTL.
 

@@ -141,7 +141,7 @@ and the rows queue behind it.
      - a build or setup error, a wall-clock time-out, or a failure with no
        new failing case; none of these is a kill
    * - line gone
-     - the old text is no longer in the file, so the row must leave the table
+     - the old text is not in the file, so the row must leave the table
    * - ambiguous
      - the old text is on more than one line and the context does not pick one
 
@@ -171,13 +171,13 @@ Rows that needed work
 
 Row 02 changed ``if (update) state <= MAP_COUNT;`` into ``if (update) state <
 MAP_COUNT;``, a comparison where a statement must stand. It does not build,
-so it has left the table with that reason. The draw has since skipped a
-non-blocking assignment behind an ``if`` on the same line, and a top-up draw
-added row 31 to bring the control class back to 15.
+so it has left the table with that reason. The draw skips such a line
+(see Table), and a top-up draw added row 31 to bring the control class
+back to 15.
 
 Row 03 (``done <= 1'b1`` to ``1'b0`` in ``sx_front_multiplier``) survived
 ``test-front`` because the parameter calculator uses the multiplier's
-``busy`` and never its ``done``. Its killing test is now
+``busy`` and never its ``done``. Its killing test is
 ``test-front-multiplier`` (``dv/unit/front/sx_front_multiplier_tb.sv``), which
 checks the product, the one-cycle ``done`` pulse six cycles after ``busy``
 rises, and a watchdog on every product.
@@ -195,7 +195,7 @@ Results
 passing. That run found the old text of rows 01 and 27 gone, because the
 output sender and the epoch manager were rewritten, so both rows left the
 table and a top-up draw added rows 32 and 33, which ``make mutants
-MUTANT_IDS="32 33"`` then killed (``test-out``, 44 s). The table now holds
+MUTANT_IDS="32 33"`` then killed (``test-out``, 44 s). That gave
 25 killed rows, 2 waived and 3 survivors. Row 14 was killed later by a
 store checker assertion (see below), so 26 rows are killed and 2 survive.
 The first full run is described below.
@@ -277,7 +277,7 @@ was proved with eqy: the run on ``sx_front_calc_cover`` finished its
 partition step but not its proofs within 15 minutes, and the run on
 ``sx_shift_top`` did not finish reading and preparing the design.
 
-Rows 14, 19 and 30 change a reset value. Row 14 is now killed, and rows 19
+Rows 14, 19 and 30 change a reset value. Row 14 is killed, and rows 19
 and 30 are proved:
 
 - Row 14 resets ``sweep.bank_waiting`` in ``sx_llr_store`` to 1, so the store

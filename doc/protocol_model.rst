@@ -290,7 +290,7 @@ one abort whose result has not left the core when a later sweep fails sends
 its result ahead of the later abort message, because results leave in job
 order and the later message follows the aborted result behind it. The first
 version of the model held every cancelled result until the next abort
-message, and rumur found the deadlock that this gives. The rule is now
+message, and rumur found the deadlock that this gives. The rule is
 written in ``doc/interface.rst``.
 
 Properties
@@ -398,15 +398,16 @@ one trace that settled a rule:
 - A job's combined data was discarded at decode before its write response
   stored it, so a later read found no data. The model was fixed.
 - The finished state had no rule, so rumur reported it as a deadlock. The
-  ``run complete`` rule now holds it.
+  ``run complete`` rule holds it.
 - In the copy without the abort acknowledge (below), the model restarted
   epoch numbers after an abort, and the number of an aborted epoch came back
   while the MAC still held its results. This settled rule 11 and gives test
   case ``proto_epoch_number_after_abort``.
 
 The first pipeline model tested its lane group only at the end of a sweep, so
-a break after the test but before the pass could not occur. The test is now a
-step of its own. With two slot-buffer entries and two outstanding reads the
+a break after the test but before the pass could not occur. In the finished
+model the test is a step of its own. With two slot-buffer entries and two
+outstanding reads the
 read limit never stalled the issue stage, so the buffer has three entries.
 
 Single rules, from the list above and from the specification, were then

@@ -1300,9 +1300,10 @@ Ncb 190, k0 157, Qm 4, E 256, position 158). The synthesis
 flow reads the RTL through the same front end, so a netlist from it would
 read the wrong bank 0 word whenever the lower rank word of a combiner read
 is odd. The Verilator builds of ``make test`` were not affected, which is
-why the simulation twin passed. The line now widens the bit through a
+why the simulation twin passed. In the present RTL the line widens the bit
+through a
 concatenation (``rank_word_t'({1'b0, p_lower[0]})``), which both readings
-agree on, and the gate-level decode of a netlist with the fix passes (see
+agree on, and the gate-level decode of a netlist of that RTL passes (see
 the testbench document).
 
 The value and count tasks of ``raterec_once.sby`` and the setup proof
@@ -1428,9 +1429,9 @@ The first run of the sweep stalled on 462 jobs, each a code block of
 exactly one full run (Qm 1, E = 64) followed in its shard by a code block
 with only a partial chunk. The rate recovery held the first in its run head
 behind the second, which waited to open its own code block, and each waited
-for the other. The tail now holds back a new code block only when it is
+for the other. The tail holds back a new code block only when it is
 ahead of the head, and ``test-raterec/single_run_then_tail`` keeps the pair
-as a directed case. The run in the table is the one after that change
+as a directed case. The run in the table is on the RTL with this rule
 (``RATEREC_SWEEP_JOBS=3``, 741 s at a load average of about 28).
 
 Coverage

@@ -467,7 +467,7 @@ The signature, sweep-time and outcome figures below come from ``make
 test-faults`` on a loaded machine (35 runs on three workers, 37 to 392 s a
 run, on the top-level build that ``make test-top`` shares). The sweep-time
 case failed its load window with eleven iterations, and was then run alone
-with the twelve it now runs. The test-quality figures come from ``make
+with twelve, the count it runs. The test-quality figures come from ``make
 faultsim`` on the same RTL. The targets are the requirements' figures.
 
 .. list-table::
@@ -515,7 +515,7 @@ ran eleven: the measured sweep took 42,085 cycles at 75.4 % decoder load
 (``make test-faults``). The column test of 322 beats with its store step
 makes every grant longer: with eleven iterations the measured sweep took
 42,935 cycles at 73.9 %, outside the window, and with twelve, which the case
-now runs, 45,873 cycles at 75.5 %. On the RTL with the registered Q RAM
+runs, 45,873 cycles at 75.5 %. On the RTL with the registered Q RAM
 writes and sign store slices and the present layer orders the same case
 takes 46,185 cycles at 75.7 %. The measurements between them were not
 repeated, so the share of each change in the 312 cycles is not known. A

@@ -887,7 +887,8 @@ the combiner's read address of ``sx_raterec_accum`` added such a bit, so
 the netlist read the wrong intake-buffer word for every odd rank word.
 Verilator and Icarus zero-extend the bit, so every RTL test passed. The
 rate-recovery harness of ``dv/formal/raterec/`` found the difference first.
-The line now widens the bit through a concatenation. On the netlist of the
+In the present RTL the line widens the bit through a
+concatenation. On the netlist of the
 fixed RTL (aa88944, 1,780,632 cells, Yosys 28 minutes) the same build took
 20 minutes for the blocks (two at a time, the largest Verilator step
 1.9 GB and the largest C++ step 3.1 GB for ``sx_intake_chunks``) and
@@ -1427,7 +1428,7 @@ test-lookaside-top`` on the build with the shared injector, at a load
 average of about 25. Its 40 runs took 640 s of CPU time on four workers,
 and every functional run passed. ``fault_zc192/half_low_after_spare`` was
 then run again alone with a result-bit fault in place of a shifter-output
-fault for group 20, as the test list now gives it, because the shifter fault
+fault for group 20, as the test list gives it, because the shifter fault
 had turned the cover points off.
 In ``lane_fault/spare`` the fault was forced at cycle 547, a sweep failed,
 and the abort entry at cycle 7,287 named epochs 0 to 2. The five decoded
@@ -1495,7 +1496,7 @@ two negative runs failed as intended. The four intake points failed as
 before, and ``abort_reuse`` failed (below). The first ``abort_cpl_full``
 case, with 40 jobs, failed its own expectation, because the abort freed
 enough handles for all 40 descriptors before the host saw the abort entry.
-The case now writes 60 jobs. With it the target ran again in 14 minutes 18
+The case writes 60 jobs. With it the target ran again in 14 minutes 18
 seconds on two workers at a load average of about 20: 53 lines passed, and
 only the four intake points and ``abort_reuse`` failed, all five listed in
 ``dv/known_issues.txt``. The 54 runs took 1,609 s of wall time between them.
@@ -1522,9 +1523,9 @@ entries 4 to 7 were cancelled. Ring entries 36 to 39, written at cycles
 and 12,284, while the packets of the cancelled jobs in those handles passed
 into the core only at cycles 8,797, 10,674, 12,555 and 14,421. The run fails
 on that. All 32 jobs decoded to the model's results, and the status entries
-of handles 4 to 7 showed the new jobs at the end. The interface now keeps a
+of handles 4 to 7 showed the new jobs at the end. The interface keeps a
 handle in use until the LLR intake has taken its job's whole packet, and
-with that change ``abort_reuse`` passes in ``make test`` (the CI run of the
+with that rule ``abort_reuse`` passes in ``make test`` (the CI run of the
 README), where ``lane_fault_cancel/reuse`` expects the same wait.
 
 The held result side was run on both tops, two or three runs at a time beside
@@ -1553,7 +1554,7 @@ ended at half width with FAILED_GROUPS 0x802, and ``short2203/retx`` aborted
 epoch 4 after the second commit and cancelled nine jobs. All 14 jobs of each
 decoded to the model's results.
 
-The lookaside top now runs the repair through the spare, half width on both
+The lookaside top runs the repair through the spare, half width on both
 halves and the array-failed state with faults on the node-processor result,
 the shifter output, a shifter tap at each stage, the three bank nets and a
 check-state slot select, and runs the abort-acknowledge race. A RING_HEAD
