@@ -388,8 +388,7 @@ store, as on 1ad0e25. The path that limited the runs of fa0d56a and
 9e349be, from the array's group-test beat register to the read enable of
 all 69 Q RAM macros, does not occur on 50045a3, because each of the twelve
 Q RAM slices registers its own enables and addresses a cycle early. The
-worst path of the
-lookaside top runs from `apb_paddr[0]` through the ring registers' address
+worst path of the lookaside top runs from `apb_paddr[0]` through the ring registers' address
 decode and the core's register decode to `apb_pslverr`, port to port within
 the 1,200 ps input and output budgets of `syn/constraint.sdc`. The inline
 top's worst path is its port path from `apb_penable` to `apb_pslverr`
@@ -689,8 +688,7 @@ summary:
   `sx_raterec_accum` had this pattern, so a synthesized netlist read the
   wrong intake-buffer word for odd rank words while every simulation of the
   RTL passed. In the present RTL the line widens the bit through a
-  concatenation. The rest
-  of the RTL was searched only for casts of a one-bit select, and the
+  concatenation. The rest of the RTL was searched only for casts of a one-bit select, and the
   gate-level decode is the check that would find another such difference.
 - Layout (`make pnr`): eight runs pass with the SDC of 59ba27d, four with
   the SDC of dc4e149, and eleven with the current SDC, whose port delays all
