@@ -498,7 +498,7 @@ faultsim`` on the same RTL. The targets are the requirements' figures.
      - ``make faultsim``
 
 The load is set by the job mix of ``sweep_load``: 24 BG2 jobs at Zc 384 with
-G = 116,000, four to an epoch, each running eleven iterations. In a sweep under
+G = 116,000, four to an epoch, each running twelve iterations. In a sweep under
 load the decoder waits only while a group test holds the array, so the
 decode time of a job against the group tests sets the load, and the intake
 does not. With the column test of 96 beats and the leg test and bank step,
@@ -509,10 +509,11 @@ iterations the two loaded sweeps ran at 57.5 % and 52.0 %. The decoder was
 busy about 14,100 cycles in the first loaded sweep in both builds, because
 the case offers no more work while its epochs wait for commit. G of 96,000
 and 104,000 gave the same load. A longer group test lengthens every sweep
-and lowers the load, which the load range then reports as a failing run. With the 288-beat column test, ten, eleven, twelve and thirteen
-iterations gave 73.5 %, 75.4 %, 77.0 % and 78.4 % (seed 32), and the case
-ran eleven: the measured sweep took 42,085 cycles at 75.4 % decoder load
-(``make test-faults``). The column test of 322 beats with its store step
+and lowers the load, which the load range then reports as a failing run.
+With the 288-beat column test, ten, eleven, twelve and thirteen iterations
+gave 73.5 %, 75.4 %, 77.0 % and 78.4 % (seed 32), and the case ran eleven:
+the measured sweep took 42,085 cycles at 75.4 % decoder load (``make
+test-faults``). The column test of 322 beats with its store step
 makes every grant longer: with eleven iterations the measured sweep took
 42,935 cycles at 73.9 %, outside the window, and with twelve, which the case
 runs, 45,873 cycles at 75.5 %. On the RTL with the registered Q RAM
