@@ -716,9 +716,9 @@ Test sweeps and repair
 ----------------------
 
 The decoder array has 25 physical groups of 16 lanes. 24 groups carry the 384
-logical lanes, and one is a spare. Between code blocks, when no loaded code
-block waits, the test engine tests one group at a time with stored vectors and
-compares a signature of the responses. A sweep tests every group not marked
+logical lanes, and one is a spare. While a sweep runs, the test engine tests
+one group at a time between code blocks, when no loaded code block waits, with
+stored vectors and compares a signature of the responses. A sweep tests every group not marked
 failed and fails at its first failing group. When the decoder has been busy
 for SWEEP_FORCE cycles since the last group test, the next code-block boundary
 is given to the test engine. A sweep also starts whenever an epoch has
