@@ -45,7 +45,7 @@ CYCLE_FIELDS = (
     ("p2_qaddr", 6), ("p2_addr", 8),
     ("test_active", 1), ("test_valid", 1), ("test_group", 5), ("test_op", 2), ("test_rotate", 9),
     ("source", 2), ("source_index", 12),
-    ("case", 8), ("reset", 1), ("test_control", 10), ("state_view", 1),
+    ("case", 8), ("reset", 1), ("test_control", 10), ("state_view", 1), ("p2_read_only", 1),
 )
 CASE_FIELDS = (
     ("mode", 2), ("half_high", 1), ("group_enable", GROUPS),
@@ -129,7 +129,7 @@ class Case:
     def __init__(self, rng, name, offset, zc=384, failed=(), mode=MODE_FULL, half_high=False,
                  rows=6, degrees=(3, DEGREE_MAX), iterations=3, columns=24, extreme=0.0,
                  p2_delay=(0, 6), p1_stall=0.1, p2_gap=0.15, positive=False,
-                 reset_at=None):
+                 reset_at=None, read_only=None, read_only_ops=1, negative_last=False):
         self.rng = rng
         self.name = name
         self.offset = offset
@@ -146,8 +146,14 @@ class Case:
                 values = np.where(rng.random(LANES) < 0.5, POST_MAX - rng.integers(0, 8, LANES),
                                   -POST_MAX + rng.integers(0, 8, LANES))
             self.bank[address] = values
-            if positive:
+            if positive or negative_last:
                 self.bank[address] = rng.integers(200, POST_MAX + 1, LANES)
+        # One strongly negative column that every later iteration keeps
+        # negative, read last in the read-only pass
+        self.negative = None
+        if negative_last:
+            self.negative = self.addresses[int(rng.integers(0, columns))]
+            self.bank[self.negative] = -rng.integers(200, POST_MAX + 1, LANES)
         self.initial = {a: v.copy() for a, v in self.bank.items()}
         self.rows = []
         row_addresses = rng.choice(CHECK_ROWS, rows, replace=False)
@@ -156,6 +162,9 @@ class Case:
             degree = int(rng.integers(degrees[0], degrees[1] + 1))
             degree = min(degree, columns)
             chosen = sorted(int(c) for c in rng.choice(self.addresses, degree, replace=False))
+            if self.negative is not None and self.negative not in chosen:
+                chosen[0] = self.negative
+                chosen.sort()
             self.rows.append({"row": int(row_addresses[r]), "edge": next_edge, "columns": chosen})
             next_edge += degree
         self.iterations = iterations
@@ -163,6 +172,8 @@ class Case:
         self.p1_stall = p1_stall
         self.p2_gap = p2_gap
         self.reset_at = reset_at
+        self.read_only = read_only
+        self.read_only_ops = read_only_ops
 
     def config(self):
         mapping = repair_map(self.failed, self.mode, self.half_high)
@@ -196,6 +207,40 @@ class Case:
                     "parity_fail": bool(np.any(parity.astype(bool) & self.mask)),
                     "hard_changed": bool(np.any(changed & self.mask)),
                 })
+        if self.read_only is not None:
+            layers += self.read_only_pass(messages)
+        return layers
+
+    def read_only_pass(self, messages):
+        """The read-only pass after the last iteration: every row read once,
+        with the few operations that report its parity, and no write."""
+        layers = []
+        for index, row in enumerate(self.rows):
+            columns = row["columns"]
+            degree = len(columns)
+            posteriors = np.array([self.bank[c] for c in columns])
+            new_post, _, hard = layer_update(posteriors, messages[index], self.offset)
+            parity = np.bitwise_xor.reduce(hard.astype(np.int64), axis=0)
+            read_order = [int(e) for e in self.rng.permutation(degree)]
+            if self.negative is not None:
+                last = columns.index(self.negative)
+                read_order.remove(last)
+                read_order.append(last)
+            operations = [int(e) for e in self.rng.choice(degree, self.read_only_ops,
+                                                          replace=False)]
+            changed = np.zeros(LANES, dtype=bool)
+            for edge in operations:
+                changed |= (new_post[edge] < 0) != hard[edge]
+            layers.append({
+                "row": row,
+                "iteration": self.iterations,
+                "read_only": True,
+                "read_order": read_order,
+                "write_order": operations,
+                "writes": {},
+                "parity_fail": bool(np.any(parity.astype(bool) & self.mask)),
+                "hard_changed": bool(np.any(changed & self.mask)),
+            })
         return layers
 
     def schedule(self, layers, start):
@@ -205,8 +250,9 @@ class Case:
         for number, layer in enumerate(layers):
             degree = len(layer["row"]["columns"])
             layer["slot"] = number % SLOTS
-            layer["read_order"] = [int(e) for e in rng.permutation(degree)]
-            layer["write_order"] = [int(e) for e in rng.permutation(degree)]
+            if not layer.get("read_only"):
+                layer["read_order"] = [int(e) for e in rng.permutation(degree)]
+                layer["write_order"] = [int(e) for e in rng.permutation(degree)]
             layer["p1_done"] = None
             layer["p2_issued"] = {}
             layer["p2_last"] = None
@@ -214,6 +260,8 @@ class Case:
         last = {}
         for number, layer in enumerate(layers):
             previous_writer.append({c: last.get(c) for c in layer["row"]["columns"]})
+            if layer.get("read_only"):
+                continue
             for c in layer["row"]["columns"]:
                 last[c] = number
         records = {}
@@ -252,7 +300,7 @@ class Case:
                     p1_pos += 1
                     if p1_pos == degree:
                         layer["p1_done"] = cycle
-                        low, high = self.p2_delay
+                        low, high = self.read_only if layer.get("read_only") else self.p2_delay
                         p2_ready[p1_layer] = cycle + int(rng.integers(low, high + 1))
                         p1_layer += 1
                         p1_pos = 0
@@ -261,18 +309,21 @@ class Case:
                     and rng.random() >= self.p2_gap:
                 layer = layers[p2_layer]
                 row = layer["row"]
-                degree = len(row["columns"])
+                read_only = bool(layer.get("read_only"))
+                operations = len(layer["write_order"])
                 edge = layer["write_order"][p2_pos]
                 column = row["columns"][edge]
                 record.update({
                     "p2_valid": 1, "p2_slot": layer["slot"], "p2_first": int(p2_pos == 0),
-                    "p2_last": int(p2_pos == degree - 1), "p2_index": edge,
+                    "p2_last": int(p2_pos == operations - 1), "p2_index": edge,
                     "p2_qaddr": DEGREE_MAX * layer["slot"] + edge, "p2_addr": column,
+                    "p2_read_only": int(read_only),
                 })
-                layer["p2_issued"][column] = cycle
-                writes.append((cycle, column, layer["writes"][column]))
+                if not read_only:
+                    layer["p2_issued"][column] = cycle
+                    writes.append((cycle, column, layer["writes"][column]))
                 p2_pos += 1
-                if p2_pos == degree:
+                if p2_pos == operations:
                     layer["p2_last"] = cycle
                     dones.append((cycle, layer["slot"], layer["parity_fail"],
                                   layer["hard_changed"]))
@@ -369,7 +420,7 @@ class ProgramRun:
         return vectors, params, results
 
 
-def build(rng):
+def build(rng, read_only_rng):
     cases = []
     for offset in range(16):
         cases.append(Case(rng, f"offset{offset}", offset, rows=4, iterations=3))
@@ -394,7 +445,27 @@ def build(rng):
     cases.append(Case(rng, "after_reset", 10, rows=5, iterations=3))
     tests = [TestRun(rng, f"group_test_g{g}", g, 60) for g in (0, 9, 24)]
     tests += [ProgramRun(f"column_program_g{g}", g) for g in (5, 24)]
+
+    # Read-only passes, whose single operation reports the parity of every
+    # column read, the last read one included. They draw from a generator of
+    # their own, so that the other cases keep their vectors.
+    rng = read_only_rng
+    cases.append(Case(rng, "read_only_pass", 6, rows=6, iterations=3, read_only=(1, 5)))
+    cases.append(Case(rng, "read_only_next_cycle", 3, zc=2, rows=2, degrees=(19, 19), columns=19,
+                      iterations=1, read_only=(1, 1), p1_stall=0.0, p2_gap=0.0,
+                      negative_last=True))
+    cases.append(Case(rng, "read_only_two_operations", 5, zc=2, rows=2, degrees=(19, 19),
+                      columns=19, iterations=1, read_only=(0, 0), read_only_ops=2, p1_stall=0.0,
+                      p2_gap=0.0, negative_last=True))
     return cases, tests
+
+
+def build_rules(rng):
+    """Input that the array's port rules forbid: a read-only layer whose
+    single operation comes in the cycle of its last read."""
+    cases = [Case(rng, "read_only_same_cycle", 3, zc=2, rows=2, degrees=(19, 19), columns=19,
+                  iterations=1, read_only=(0, 0), p1_stall=0.0, p2_gap=0.0, negative_last=True)]
+    return cases, []
 
 
 def write(folder, cases, tests):
@@ -508,9 +579,14 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--set", choices=("cases", "rules"), default="cases")
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
-    cases, tests = build(rng)
+    read_only_rng = np.random.default_rng([args.seed, 1])
+    if args.set == "cases":
+        cases, tests = build(rng, read_only_rng)
+    else:
+        cases, tests = build_rules(read_only_rng)
     counts = write(pathlib.Path(args.out), cases, tests)
     print(f"np_ref: {counts[0]} cycles, {counts[1]} cases, {counts[3]} writes, "
           f"{counts[4]} layers, {counts[5]} test responses")

@@ -25,6 +25,7 @@ module sx_np_tb;
   localparam int GROUP_W_BITS = GROUP_LANES * POST_W;
 
   typedef struct packed {
+    logic                   p2_read_only;
     logic                   state_view;
     logic [9:0]             test_control;
     logic                   reset;
@@ -331,7 +332,7 @@ module sx_np_tb;
       np_if.p2_index                <= record.p2_index;
       np_if.p2_qaddr                <= record.p2_qaddr;
       np_if.p2_addr                 <= record.p2_addr;
-      np_if.p2_read_only            <= 1'b0;
+      np_if.p2_read_only            <= record.p2_read_only;
       np_if.zc                      <= setup.zc;
       np_if.offset                  <= setup.offset;
       repair_if.mode                <= setup.mode;
@@ -358,6 +359,7 @@ module sx_np_tb;
   int covered_follow;
   int covered_store_wait;
   int covered_overlap;
+  int covered_read_only;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -366,6 +368,7 @@ module sx_np_tb;
       covered_follow     <= 0;
       covered_store_wait <= 0;
       covered_overlap    <= 0;
+      covered_read_only  <= 0;
     end else begin
       if (np_if.p2_valid && dut.c_source == sx_np_pkg::Q_NOW) covered_now <= covered_now + 1;
       if (np_if.p2_valid && dut.c_source == sx_np_pkg::Q_LAST) covered_last <= covered_last + 1;
@@ -374,6 +377,7 @@ module sx_np_tb;
       if (np_if.p1_valid && np_if.p2_valid && np_if.p1_slot != np_if.p2_slot) begin
         covered_overlap <= covered_overlap + 1;
       end
+      if (np_if.p2_valid && np_if.p2_read_only) covered_read_only <= covered_read_only + 1;
     end
   end
 
@@ -405,10 +409,10 @@ module sx_np_tb;
     end
     $display("np: Q from the arriving column %0d, from the last write %0d, state followed %0d",
              covered_now, covered_last, covered_follow);
-    $display("np: check store writes delayed %0d, phases overlapping %0d", covered_store_wait,
-             covered_overlap);
+    $display("np: check store writes delayed %0d, phases overlapping %0d, read-only operations %0d",
+             covered_store_wait, covered_overlap, covered_read_only);
     if (covered_now == 0 || covered_last == 0 || covered_follow == 0 || covered_store_wait == 0 ||
-        covered_overlap == 0) begin
+        covered_overlap == 0 || covered_read_only == 0) begin
       $display("FAIL np_pipeline_corners");
       failures++;
     end else begin
