@@ -52,7 +52,13 @@ synthesizes.
 The flat unit tops ``sx_seq_top``, ``sx_shift_top`` and ``sx_np_top`` are
 wrappers for synthesis like those in ``syn/wrappers/``. Their ports carry no
 specification beyond the assertions of the checkers bound to the units
-inside them.
+inside them. For the array these include the rule that a layer's last phase
+2 operation comes at least a cycle after its last phase 1 read
+(``a_last_write_after_read``), because the layer's parity report and check
+state store read the lanes' slot registers a cycle after that operation. The
+sequencer gives a read-only layer's single operation that extra cycle.
+``make test-np`` plays a read-only layer whose operation comes in the cycle
+of its last read and passes only when this assertion flags it.
 
 The RAM wrappers ``sx_ram_1r1w`` and ``sx_ram_1rw`` instantiate the platform
 macros ``fakeregfile_128x64`` and ``fakeram7_64x256`` when

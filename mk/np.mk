@@ -30,6 +30,17 @@ test-np:
 		+vectors=$(NP_BUILD)/vectors $(call unit_coverage_plusarg,test-np) | tee $(NP_BUILD)/run.log
 	@grep -E '^(PASS|FAIL) ' $(NP_BUILD)/run.log | sed -E 's/^(PASS|FAIL) ([^ ]+).*/\1 \2/' \
 		> $(RESULTS)/test-np.txt || true
+	@echo "test-np: running input that the port rules forbid, which the checker must flag"
+	@$(PYTHON) dv/unit/np/np_ref.py --out $(NP_BUILD)/rules --seed $(NP_SEED) --set rules \
+		|| echo "FAIL np_rule_vectors" >> $(RESULTS)/test-np.txt
+	@$(NP_BUILD)/obj/sim +verilator+rand+reset+2 +verilator+seed+$(NP_SEED) \
+		+vectors=$(NP_BUILD)/rules +verilator+coverage+file+$(NP_BUILD)/rules_coverage.dat \
+		> $(NP_BUILD)/rules.log 2>&1 || true
+	@grep -E 'Assertion failed|^np: .* expected' $(NP_BUILD)/rules.log | head -3 || true
+	@if grep -q 'Assertion failed in .*u_sx_np_array_chk\.a_last_write_after_read' $(NP_BUILD)/rules.log \
+		&& [ "$$(grep -c 'Assertion failed' $(NP_BUILD)/rules.log)" = 1 ]; then \
+		echo "PASS np_rule_last_write_after_read" >> $(RESULTS)/test-np.txt; \
+	else echo "FAIL np_rule_last_write_after_read" >> $(RESULTS)/test-np.txt; fi
 	@if ! grep -q '^PASS ' $(RESULTS)/test-np.txt || grep -q '^FAIL ' $(RESULTS)/test-np.txt \
 		|| grep -qE '%Error|Assertion failed' $(NP_BUILD)/run.log; then \
 		grep -qE '%Error|Assertion failed' $(NP_BUILD)/run.log && echo "FAIL np_assertions" >> $(RESULTS)/test-np.txt; \

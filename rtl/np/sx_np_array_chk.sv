@@ -158,8 +158,8 @@ module sx_np_array_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       p2_valid && p2_last && !p2_read_only |-> (p2_first ? 1 : p2_count_q + 1) >= DEGREE_MIN);
 
-  // A slot takes a new layer only after its last write issued, and writes
-  // only after its last read arrived
+  // A slot takes a new layer only after its last write issued, and its
+  // writes start no earlier than the cycle of its last read
   a_slot_free :
   assert property (@(posedge clk) disable iff (!rst_n)
       p1_valid && p1_first && !block_start |-> !busy_q[p1_slot]);
@@ -167,6 +167,14 @@ module sx_np_array_chk
   a_write_after_read :
   assert property (@(posedge clk) disable iff (!rst_n)
       p2_valid |-> read_done_q[p2_slot] || (p1_valid && p1_last && p1_slot == p2_slot));
+
+  // The layer's parity report and check-state store read the lanes' slot
+  // registers a cycle after its last write, and these take a column a cycle
+  // after it arrives. So the last write comes at least a cycle after the last
+  // read. Only a read-only layer, with fewer than three writes, can break this.
+  a_last_write_after_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      p2_valid && p2_last |-> read_done_q[p2_slot]);
 
   // The shifted column comes with its operation
   a_column_with_read :

@@ -123,7 +123,9 @@ Working and tested (`make test` unless noted):
 - LLR store (`test-store`) and CRC and output (`test-out`), with the trailer
   error flags and the order of cancelled results after their abort message;
 - shift network (`test-shift`) and node-processor array (`test-np`) at full
-  and half width, with disabled groups and the group test access;
+  and half width, with disabled groups, read-only layers and the group test
+  access, and an input that the array's checker must flag (a read-only
+  layer's single operation in the cycle of its last read);
 - layer sequencer (`test-seq`) with the iteration probe, the decode loop
   decoding code blocks bit-exactly against the reference model
   (`test-seq-loop`), including blocks that become a codeword only in their
