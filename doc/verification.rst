@@ -612,10 +612,45 @@ passed in 95 s.
 of JOB_PUSH), 123 of them while the cancelled job in the handle still had its
 packet on ``s_llr``, and the longest was taken 1,017 cycles after its first
 refusal. No push was taken while the job that held the handle before still
-had its packet on ``s_llr``. Some runs with a push limit still had refused
-pushes (2 in ``soak1114/spare_limited/mixed0`` and up to 8 in the
-``soak1119/half_limited`` runs, which abort twice). Their cause was not
-traced.
+had its packet on ``s_llr``.
+
+The runs with a push limit also have refused pushes, and each is one that the
+interface requires. The limit holds only until the first abort message. After
+its ABORT_ACK the MAC pushes the 8 to 12 resubmitted jobs into handles not
+yet used and then new jobs, one every 18 cycles, so it can reach the handle
+of a job that the abort cancelled while the block still takes its LLR
+packet. A second abort comes with all 32 handles in use, as in the runs
+without a limit. The MAC counts a cancelled job as final at its result, but
+the block keeps the handle until the packet has been taken. The refusals
+below were traced from the MAC's log, with STATUS read right after each
+refusal, in the four runs of ``make test-soak-inline`` run again alone, with
+the same cases, plusargs and RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Refused pushes
+     - Cause
+   * - ``soak1114/spare_limited/mixed0``
+     - 2
+     - New jobs after the only abort, 537 and 822 cycles after ABORT_ACK,
+       into handles 7 and 9, whose cancelled packets of 585 and 39 beats
+       were still on ``s_llr``. They were taken 246 and 30 cycles later.
+   * - ``soak1119/half_limited/mixed0`` to ``mixed2``
+     - 1, 7 and 8
+     - Resubmitted jobs after the second abort, which came with all 32
+       handles in use, into the handles of jobs that it cancelled. They were
+       taken 30 to 138 cycles later.
+
+At every refusal the handle's status entry read cancelled, STATUS showed no
+abort awaiting ABORT_ACK, and the MAC had 22 to 31 jobs in flight by its own
+count. In 17 of the 18 refusals the cancelled packet was still on ``s_llr``,
+and STATUS read right after the refusal showed 32 handles in use and
+QUEUE_FULL set. In the other (push 69 of ``soak1119/half_limited/mixed1``)
+the packet's last beat was taken 3 cycles before the refused write completed,
+and the handle was free when STATUS was read, which the interface allows,
+because a handle is freed some cycles after the last beat.
 
 ``make test-soak-lookaside`` was run on the whole lookaside list on the same
 commit. All 40 runs passed, with 2,532 jobs and 2,778 code blocks counted

@@ -732,8 +732,11 @@ summary:
   bijection, the epoch commit rule and the abort order of the output unit
   are bounded proofs (7, 16 and 11 cycles).
 - Soak (`make test-soak`, outside CI): all 100 runs of both lists pass on
-  0d2ece6, whose RTL is the present RTL. Runs with a push limit still had a
-  few refused pushes (up to 8 a run), whose cause was not traced. The
+  0d2ece6, whose RTL is the present RTL. A push limit holds only until the
+  first abort, so the runs with one still have refused pushes (up to 8 a
+  run). Each goes to the handle of a job cancelled by an abort while the
+  block still takes its LLR packet, and the interface requires the refusal.
+  The
   mid-traffic reset of the lookaside `reset` runs comes
   before the first completion entry, so no soak run resets the block with an
   entry in flight.
