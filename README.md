@@ -738,9 +738,8 @@ summary:
   first abort, so the runs with one still have refused pushes (up to 8 a
   run). Each goes to the handle of a job cancelled by an abort while the
   block still takes its LLR packet, and the interface requires the refusal.
-  The
-  mid-traffic reset of the lookaside `reset` runs comes
-  before the first completion entry, so no soak run resets the block with an
+  The mid-traffic reset of the lookaside `reset` runs comes before the first
+  completion entry, so no soak run resets the block with an
   entry in flight.
 - Coverage: the cover point of a lane failing inside an epoch after the
   spare is taken is hit by one lookaside run only, and cover points stop
