@@ -105,6 +105,7 @@ module sx_la_host_model #(
 
   // Run state
   bit stop_request;
+  bit stop_now;
   bit finished;
   bit ctrl_enable;
   logic [31:0] irq_enable;
@@ -306,6 +307,7 @@ module sx_la_host_model #(
   // Forget the run, keep the loaded case
   function automatic void clear();
     stop_request = 0;
+    stop_now = 0;
     finished = 0;
     ctrl_enable = 0;
     irq_enable = '0;
@@ -2162,6 +2164,9 @@ module sx_la_host_model #(
           hold_loop();
           push_watch_loop();
           while (!finished && !stop_request) @(posedge clk);
+
+          // Stop at once, ahead of a reset that the testbench applies at the next edge
+          wait (stop_now);
         join_any
         disable fork;
       end

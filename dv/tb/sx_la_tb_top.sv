@@ -130,6 +130,9 @@ module sx_la_tb_top;
   int latency;
   bit intake;
   bit reset_test;
+  string reset_kind;
+  int reset_count;
+  int reset_delay;
   longint unsigned timeout;
   longint unsigned rng;
   bit ended;
@@ -168,6 +171,37 @@ module sx_la_tb_top;
         note_error("m_host request before RING_HEAD was written");
       if (!descriptor_read && (sb_if.awvalid || sb_if.arvalid || sb_if.wvalid))
         note_error("m_sb request before any descriptor was read");
+    end
+  end
+
+  // Check that every host burst of the reset runs lies in regions the host
+  // gave for its direction. The memory checks a write beat only once it meets
+  // its address, so a burst cut by reset before its data is checked here.
+  function automatic void check_burst_regions(logic [39:0] address, logic [7:0] len, bit is_write);
+    for (int beat = 0; beat <= int'(len); beat++) begin
+      logic [39:0] beat_address;
+      int index;
+      beat_address = address + 40'(beat) * 40'd64;
+      index = u_host.u_mem.region_of(beat_address);
+      if (index < 0 || (is_write ? !u_host.u_mem.regions[index].writable
+                                 : !u_host.u_mem.regions[index].readable)) begin
+        note_error($sformatf(
+                   "host %s burst at 0x%h, beat %0d of %0d outside the %s regions",
+                   is_write ? "write" : "read",
+                   address,
+                   beat,
+                   int'(len) + 1,
+                   is_write ? "writable" : "readable"
+                   ));
+        return;
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && reset_test) begin
+      if (host_if.awvalid && host_if.awready) check_burst_regions(host_if.awaddr, host_if.awlen, 1);
+      if (host_if.arvalid && host_if.arready) check_burst_regions(host_if.araddr, host_if.arlen, 0);
     end
   end
 
@@ -418,6 +452,214 @@ module sx_la_tb_top;
     u_host.stop_request = 1;
   endtask
 
+  // Register state after reset, per the reset column of the register map. The
+  // job registers are refused in this variant, and every status entry reads free.
+  task automatic expect_reset_value(string name, logic [11:0] addr, logic [31:0] expected);
+    logic [31:0] value;
+    bit error;
+    u_host.u_apb.read(addr, value, error);
+    if (error || value != expected)
+      note_error($sformatf(
+                 "after reset %s reads 0x%h with PSLVERR %0d, reset value 0x%h",
+                 name,
+                 value,
+                 error,
+                 expected
+                 ));
+    if (irq) note_error($sformatf("irq high after reset, during the read of %s", name));
+  endtask
+
+  task automatic check_reset_state();
+    expect_reset_value("ID", sx_regs_pkg::ADDR_ID, sx_regs_pkg::RESET_ID);
+    expect_reset_value("CTRL", sx_regs_pkg::ADDR_CTRL, sx_regs_pkg::RESET_CTRL);
+    expect_reset_value("STATUS", sx_regs_pkg::ADDR_STATUS, sx_regs_pkg::RESET_STATUS);
+    expect_reset_value("IRQ_STATUS", sx_regs_pkg::ADDR_IRQ_STATUS, sx_regs_pkg::RESET_IRQ_STATUS);
+    expect_reset_value("IRQ_ENABLE", sx_regs_pkg::ADDR_IRQ_ENABLE, sx_regs_pkg::RESET_IRQ_ENABLE);
+    expect_reset_value("DECODE_CFG", sx_regs_pkg::ADDR_DECODE_CFG, sx_regs_pkg::RESET_DECODE_CFG);
+    expect_reset_value("EPOCH_JOBS", sx_regs_pkg::ADDR_EPOCH_JOBS, sx_regs_pkg::RESET_EPOCH_JOBS);
+    expect_reset_value("SWEEP_FORCE", sx_regs_pkg::ADDR_SWEEP_FORCE,
+                       sx_regs_pkg::RESET_SWEEP_FORCE);
+    expect_reset_value("SB_BASE_LO", sx_regs_pkg::ADDR_SB_BASE_LO, sx_regs_pkg::RESET_SB_BASE_LO);
+    expect_reset_value("SB_BASE_HI", sx_regs_pkg::ADDR_SB_BASE_HI, sx_regs_pkg::RESET_SB_BASE_HI);
+    expect_reset_value("SB_LAYOUT", sx_regs_pkg::ADDR_SB_LAYOUT, sx_regs_pkg::RESET_SB_LAYOUT);
+    expect_reset_value("JOB_HANDLE", sx_regs_pkg::ADDR_JOB_HANDLE, sx_regs_pkg::RESET_JOB_HANDLE);
+    expect_reset_value("FAILED_GROUPS", sx_regs_pkg::ADDR_FAILED_GROUPS,
+                       sx_regs_pkg::RESET_FAILED_GROUPS);
+    expect_reset_value("SWEEP_COUNT", sx_regs_pkg::ADDR_SWEEP_COUNT,
+                       sx_regs_pkg::RESET_SWEEP_COUNT);
+    expect_reset_value("SWEEP_CYCLES", sx_regs_pkg::ADDR_SWEEP_CYCLES,
+                       sx_regs_pkg::RESET_SWEEP_CYCLES);
+    expect_reset_value("DECODE_CYCLES", sx_regs_pkg::ADDR_DECODE_CYCLES,
+                       sx_regs_pkg::RESET_DECODE_CYCLES);
+    expect_reset_value("RING_BASE_LO", sx_regs_pkg::ADDR_RING_BASE_LO,
+                       sx_regs_pkg::RESET_RING_BASE_LO);
+    expect_reset_value("RING_BASE_HI", sx_regs_pkg::ADDR_RING_BASE_HI,
+                       sx_regs_pkg::RESET_RING_BASE_HI);
+    expect_reset_value("RING_SIZE", sx_regs_pkg::ADDR_RING_SIZE, sx_regs_pkg::RESET_RING_SIZE);
+    expect_reset_value("RING_HEAD", sx_regs_pkg::ADDR_RING_HEAD, sx_regs_pkg::RESET_RING_HEAD);
+    expect_reset_value("RING_TAIL", sx_regs_pkg::ADDR_RING_TAIL, sx_regs_pkg::RESET_RING_TAIL);
+    expect_reset_value("CPL_BASE_LO", sx_regs_pkg::ADDR_CPL_BASE_LO,
+                       sx_regs_pkg::RESET_CPL_BASE_LO);
+    expect_reset_value("CPL_BASE_HI", sx_regs_pkg::ADDR_CPL_BASE_HI,
+                       sx_regs_pkg::RESET_CPL_BASE_HI);
+    expect_reset_value("CPL_SIZE", sx_regs_pkg::ADDR_CPL_SIZE, sx_regs_pkg::RESET_CPL_SIZE);
+    expect_reset_value("CPL_HEAD", sx_regs_pkg::ADDR_CPL_HEAD, sx_regs_pkg::RESET_CPL_HEAD);
+    expect_reset_value("CPL_TAIL", sx_regs_pkg::ADDR_CPL_TAIL, sx_regs_pkg::RESET_CPL_TAIL);
+    for (int w = 0; w < 4; w++) expect_access(0, REG_JOB_DESC0 + 12'(4 * w), 0, 1, 0);
+    expect_access(0, REG_JOB_PUSH, 0, 1, 0);
+    for (int handle = 0; handle < JOBS; handle++)
+      for (int w = 0; w < 8; w++)
+        expect_reset_value($sformatf("JOB_STATUS handle %0d word %0d", handle, w),
+                           sx_regs_pkg::ADDR_JOB_STATUS + 12'(32 * handle + 4 * w),
+                           sx_regs_pkg::RESET_JOB_STATUS);
+
+    // Nothing issued on either manager port while RING_HEAD is still zero
+    if (u_host.u_mem.ar_accepted + u_host.u_mem.aw_accepted + u_mem.ar_accepted
+        + u_mem.aw_accepted != 0)
+      note_error("host or soft-buffer requests after reset before RING_HEAD was written");
+    $display("[%0d] reset state: every register at its reset value, every status entry free",
+             cycle);
+  endtask
+
+  // Reset at a chosen point of the host write traffic (+reset_at=KIND,COUNT,DELAY).
+  // Each cycle is judged at the falling edge, where the handshakes that the
+  // next rising edge takes are already settled. When the point is due,
+  // rst_n_next falls at once: the memories and the host enter reset at the
+  // next rising edge and drop what it transfers, while the block still takes
+  // it and sees rst_n low from the edge after. KIND names the event:
+  //   cpl_aw        AW of a completion entry taken while its W beat is not
+  //   cpl_w         W beat of a completion entry taken after its AW
+  //   cpl_b         B of a completion entry taken
+  //   result_w      W beat of a result burst taken after its AW, with beats to come
+  //   result_wlast  last W beat of a result burst taken after its AW
+  //   result_b      B of a result burst taken
+  // COUNT picks the COUNT-th such event, and DELAY moves the reset that many
+  // cycles later.
+  localparam int ENTRY_KIND_LSB = 248;
+
+  task automatic reset_at_point();
+    string region[$];
+    int length[$];
+    int kind[$];
+    int aw_bursts;
+    int w_bursts;
+    int w_beats;
+    int b_bursts;
+    int seen;
+    int target;
+    int countdown;
+    int beats_taken;
+    bit w_done;
+    bit b_done;
+    region.delete();
+    length.delete();
+    kind.delete();
+    aw_bursts = 0;
+    w_bursts = 0;
+    w_beats = 0;
+    b_bursts = 0;
+    seen = 0;
+    target = -1;
+    countdown = reset_delay;
+    forever begin
+      bit aw;
+      bit w;
+      bit wlast;
+      bit b;
+      bit hit;
+      int burst;
+      @(negedge clk);
+      if (u_host.finished) return;
+
+      // Take this cycle's handshakes, bursts counted in issue order from reset
+      aw = host_if.awvalid && host_if.awready;
+      w = host_if.wvalid && host_if.wready;
+      wlast = w && host_if.wlast;
+      b = host_if.bvalid && host_if.bready;
+      if (aw) begin
+        region.push_back(u_host.u_mem.region_name(host_if.awaddr));
+        length.push_back(int'(host_if.awlen) + 1);
+      end
+      if (wlast && |host_if.wstrb[63:32])
+        kind.push_back(int'(host_if.wdata[256+ENTRY_KIND_LSB+:4]));
+      else if (wlast) kind.push_back(int'(host_if.wdata[ENTRY_KIND_LSB+:4]));
+
+      // Find the event
+      if (target < 0) begin
+        hit   = 0;
+        burst = -1;
+        case (reset_kind)
+          "cpl_aw": begin
+            burst = aw_bursts;
+            hit   = aw && region[burst] == "completions" && w_bursts + int'(wlast) <= burst;
+          end
+          "cpl_w": begin
+            burst = w_bursts;
+            hit   = wlast && burst < region.size() && region[burst] == "completions";
+          end
+          "result_w", "result_wlast": begin
+            burst = w_bursts;
+            hit = w && burst < region.size() && region[burst] == "results"
+                && wlast == (reset_kind == "result_wlast");
+          end
+          "cpl_b", "result_b": begin
+            burst = b_bursts;
+            hit = b && burst < region.size()
+                && region[burst] == (reset_kind == "cpl_b" ? "completions" : "results");
+          end
+          default: begin
+            note_error($sformatf("+reset_at: unknown event %s", reset_kind));
+            return;
+          end
+        endcase
+        if (hit && ++seen == reset_count) target = burst;
+      end
+
+      aw_bursts += int'(aw);
+      w_bursts += int'(wlast);
+      w_beats = wlast ? 0 : w_beats + int'(w);
+      b_bursts += int'(b);
+      if (target < 0) continue;
+      if (countdown > 0) begin
+        countdown--;
+        continue;
+      end
+
+      // Reset now, and say where the burst stood at the block's last edge
+      rst_n_next <= 0;
+      u_host.stop_now = 1;
+      w_done = w_bursts > target;
+      b_done = b_bursts > target;
+      beats_taken = w_done ? length[target] : (w_bursts == target ? w_beats : 0);
+      $display(
+          "[%0d] reset at %0s %0d +%0d: host write burst %0d (%0s, %0d beats%0s), by the block's last edge AW %0s, %0d W beats, B %0s; %0d LLR beats read, %0d entries taken",
+          cycle, reset_kind, reset_count, reset_delay, target, region[target], length[target],
+          w_done && region[target] == "completions" ? $sformatf(", kind %0d", kind[target]) : "",
+          aw_bursts > target ? "taken" : "not taken", beats_taken, b_done ? "taken" : "not taken",
+          u_host.llr_beats_read, u_host.entries_seen);
+      case (reset_kind)
+        "cpl_aw":
+        if (w_done)
+          note_error("reset point cpl_aw missed: the entry's W beat was taken before the reset");
+        "result_w":
+        if (w_done)
+          note_error(
+              "reset point result_w missed: the burst's last W beat was taken before the reset");
+        "cpl_w", "result_wlast":
+        if (b_done)
+          note_error($sformatf(
+                     "reset point %0s missed: the burst's B was taken before the reset", reset_kind
+                     ));
+        default: ;
+      endcase
+
+      // Show irq in the block's last cycle before reset
+      @(negedge clk);
+      $display("[%0d] irq %0d in the block's last cycle before reset", cycle, irq);
+      return;
+    end
+  endtask
+
   // Intake rate, measured as in the inline testbench: LLRs of the intake jobs
   // over the cycles from the first to the last beat of those jobs taken at the
   // core's LLR input, which the LLR reader drives in place of s_llr. The rate
@@ -521,6 +763,25 @@ module sx_la_tb_top;
              rate >= 64.0 ? "MET" : "MISSED", rate, llrs);
   endfunction
 
+  // A reset point implies the reset passes
+  function automatic void read_reset_point();
+    string text;
+    string fields[$];
+    reset_kind = "";
+    if (!$value$plusargs("reset_at=%s", text)) return;
+    split_commas(text, fields);
+    if (fields.size() != 3) begin
+      note_error($sformatf("+reset_at=%s: expected KIND,COUNT,DELAY", text));
+      return;
+    end
+    reset_kind  = fields[0];
+    reset_count = fields[1].atoi();
+    reset_delay = fields[2].atoi();
+    if (reset_count < 1 || reset_delay < 0)
+      note_error($sformatf("+reset_at=%s: COUNT must be at least 1 and DELAY at least 0", text));
+    reset_test = 1;
+  endfunction
+
   // Main sequence
   initial begin
     clear_errors();
@@ -532,6 +793,7 @@ module sx_la_tb_top;
     latency = plusarg_int("latency", 200);
     intake = plusarg_int("intake", 0) != 0;
     reset_test = plusarg_int("reset_test", 0) != 0;
+    read_reset_point();
     timeout = longint'(plusarg_int("timeout", 2000000));
     rng = rng_seed(seed, 98);
     read_lane_fault();
@@ -574,6 +836,7 @@ module sx_la_tb_top;
     enter_reset(RESET_CYCLES);
     for (int pass = reset_test ? 0 : 2; pass < 3; pass++) begin
       leave_reset();
+      if (reset_test) check_reset_state();
       if (pass == 0) begin
         check_registers();
       end else begin
@@ -586,7 +849,8 @@ module sx_la_tb_top;
             join_any
             disable fork;
           end
-          if (pass == 1) stop_mid_traffic();
+          if (pass == 1 && reset_kind != "") reset_at_point();
+          else if (pass == 1) stop_mid_traffic();
         join
       end
       if (pass == 1) begin
