@@ -629,8 +629,9 @@ ABORT_ACK. ``soak2107/half_high/mixed0``, which hung on the host model
 before the host took entries during that wait, passed in 92 s with two
 aborts and 50 entries taken during the two waits. In the ``reset`` runs the
 reset in mid-traffic comes early (cycle 727 in ``soak2104/reset/mixed0``),
-after a few LLR beats and before the first completion entry, so no run
-resets the block with an entry in flight.
+after a few LLR beats and before the first completion entry. The block is
+reset with a completion entry or a result burst in flight by the
+``reset_at`` runs of ``make test-lookaside-top`` (``doc/verification_tb.rst``).
 
 Progress of the lookaside rings
 -------------------------------

@@ -324,7 +324,9 @@ in any order across IDs, picked at random among the bursts whose latency has
 passed, and with ``+interleave`` their beats may interleave. The model reports a burst that crosses 4 KiB, a burst type other
 than INCR, a size other than 64 bytes, WLAST on the wrong beat and an ARID
 reused while outstanding. Reset drops every outstanding transfer and keeps the
-contents.
+contents. Because write data is stored only when its B response is taken, a
+write cut by reset leaves no byte in memory, also one whose B response the
+block takes at the edge where the model enters reset.
 
 Port checks
 -----------
@@ -986,8 +988,9 @@ The plusargs are those of ``sx_tb_top`` except ``+measure`` and
 ``+sweep_kick``. ``+break`` takes ``host_aw_drop`` or ``result_data`` (see
 below), and ``+junk=0`` writes zeros instead of random values into the
 ignored descriptor fields. ``+ring_log2=N`` and ``+cpl_log2=N`` replace the
-ring sizes of every case of the run, and ``+status_every=N`` prints STATUS
-and RING_TAIL every N cycles.
+ring sizes of every case of the run, ``+status_every=N`` prints STATUS
+and RING_TAIL every N cycles, and ``+reset_at`` places the reset of the reset
+passes (see below).
 
 Host memory
 ~~~~~~~~~~~
@@ -1313,7 +1316,8 @@ bit 21 must be clear.
 Besides the suites above, ``dv/tb/lookaside_tests.txt`` runs the ``rings``
 suite with 60 % stalls and a read latency of 50 (``stress``), the ``smoke``
 suite with a latency of one cycle (``fast``), the reset passes on the first
-case of ``smoke``, ``rings`` and ``host_errors``, a stuck bit on lane 9 of
+case of ``smoke``, ``rings`` and ``host_errors``, the reset passes cut at
+points of the host writes (``reset_*``, below), a stuck bit on lane 9 of
 group 5 from the first LLR beat on (``lane_fault/spare``, which the first
 sweep finds and the spare replaces), the first case of ``lane_fault_cancel``
 with the same fault, the repair modes on the inline fault cases' jobs
@@ -1333,7 +1337,97 @@ and CPL_HEAD, LOG2 stored as at most 10, CPL_TAIL kept to LOG2 + 1 bits) and
 that no host or soft-buffer traffic starts. The second is cut by reset once
 LLRs are read and both memories have transfers outstanding. The third runs
 the whole case. Every pass begins with an APB read in the block's first
-cycle, with the readies of both memories high.
+cycle, with the readies of both memories high. The host then reads every
+register of ``doc/registers.csv`` and all 256 status words, which must hold
+their reset values (the job registers complete with PSLVERR), with ``irq``
+low and no request on either port. In these runs every host burst must lie
+in regions that the host gave for its direction, checked at its address
+handshake, so that a burst cut by reset before its data is checked too.
+
+``+reset_at=KIND,COUNT,DELAY`` cuts the second pass at a point of the host
+write traffic instead, and implies ``+reset_test=1``. The testbench judges
+each cycle at the falling clock edge, where the handshakes of the next rising
+edge are settled, and finds the COUNT-th event of KIND. DELAY cycles later it
+lowers the models' reset at once. The memories and the host then enter reset
+at the next rising edge and drop what that edge transfers, while the block
+still takes it and is held in reset from the edge after. The run fails when
+the case ends before the event or when the point no longer holds at the
+reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - KIND
+     - Event
+     - The point holds when, at the block's last edge
+   * - ``cpl_aw``
+     - AW of a completion entry taken while its W beat is not
+     - its W beat is not taken
+   * - ``cpl_w``
+     - W beat of a completion entry taken after its AW
+     - its B response is not taken
+   * - ``cpl_b``
+     - B response of a completion entry taken
+     - always
+   * - ``result_w``
+     - W beat of a result burst taken after its AW
+     - its B response is not taken
+   * - ``result_b``
+     - B response of a result burst taken
+     - always
+
+The ``reset_*`` runs of ``dv/tb/lookaside_tests.txt`` place the reset as
+follows. Each run then passes the third pass whole.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Case
+     - ``+reset_at``
+     - Host write in flight at the reset
+   * - ``reset_cpl_aw``
+     - ``smoke/bg2_zc36``
+     - ``cpl_aw,1,0``
+     - the first completion entry whose W beat lagged its AW (host write
+       burst 3), AW taken, no W beat
+   * - ``reset_cpl_aw``
+     - ``rings/completion_full``
+     - ``cpl_aw,3,0``
+     - a completion entry with AW taken and no W beat, after 8 entries
+       taken from a ring of two
+   * - ``reset_cpl_w``
+     - ``smoke/bg2_zc36``
+     - ``cpl_w,1,0``
+     - the first completion entry, W beat taken, no B
+   * - ``reset_cpl_w_late``
+     - ``smoke/bg2_zc36``
+     - ``cpl_w,2,8``
+     - the second completion entry, 8 cycles after its W beat, no B
+   * - ``reset_cpl_commit``
+     - ``smoke/bg2_zc36``
+     - ``cpl_w,5,0``
+     - the commit entry, W beat taken, no B
+   * - ``reset_cpl_b``, ``reset_cpl_b1`` to ``reset_cpl_b3``
+     - ``smoke/bg2_zc36``
+     - ``cpl_b,1,0`` to ``cpl_b,1,3``
+     - the first completion entry, 0 to 3 cycles after its B was taken
+       (``irq`` is high in the block's last cycle from a delay of 2)
+   * - ``reset_result_w``
+     - ``bg2/back_to_back``
+     - ``result_w,1,0``
+     - a result burst of 2 beats, 1 W beat taken
+   * - ``reset_result_wlast``
+     - ``smoke/bg2_zc36``
+     - ``result_wlast,1,0``
+     - a result burst of 2 beats, both W beats taken, no B
+   * - ``reset_result_b``
+     - ``smoke/bg2_zc36``
+     - ``result_b,1,0``
+     - a result burst whose B was taken, before its completion entry
+
+No run resets the block with an abort entry in flight, and the resets come at
+the first to fifth completion entry of a case, never deep into a long run.
 
 The intake runs (``+intake=1``) set the host memory to exactly 200 cycles of
 latency with no stalls and no R gaps and stall only the soft-buffer W channel
