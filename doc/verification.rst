@@ -631,7 +631,7 @@ aborts and 50 entries taken during the two waits. In the ``reset`` runs the
 reset in mid-traffic comes early (cycle 727 in ``soak2104/reset/mixed0``),
 after a few LLR beats and before the first completion entry. The block is
 reset with a completion entry or a result burst in flight by the
-``reset_at`` runs of ``make test-lookaside-top`` (``doc/verification_tb.rst``).
+``reset_*`` runs of ``make test-lookaside-top`` (``doc/verification_tb.rst``).
 
 Progress of the lookaside rings
 -------------------------------

@@ -1370,14 +1370,17 @@ reset.
      - B response of a completion entry taken
      - always
    * - ``result_w``
-     - W beat of a result burst taken after its AW
+     - W beat of a result burst taken after its AW, with beats to come
+     - its last W beat is not taken
+   * - ``result_wlast``
+     - last W beat of a result burst taken after its AW
      - its B response is not taken
    * - ``result_b``
      - B response of a result burst taken
      - always
 
 The ``reset_*`` runs of ``dv/tb/lookaside_tests.txt`` place the reset as
-follows. Each run then passes the third pass whole.
+follows, as their logs show.
 
 .. list-table::
    :header-rows: 1
