@@ -738,9 +738,12 @@ summary:
   first abort, so the runs with one still have refused pushes (up to 8 a
   run). Each goes to the handle of a job cancelled by an abort while the
   block still takes its LLR packet, and the interface requires the refusal.
-  The mid-traffic reset of the lookaside `reset` runs comes before the first
-  completion entry, so no soak run resets the block with an
-  entry in flight.
+  The mid-traffic reset of the lookaside `reset` soak runs comes before the
+  first completion entry. The `reset_*` runs of `make test-lookaside-top`
+  reset the block with a completion entry or a result burst in flight, at
+  points taken from the host port (after the address, after the data,
+  around the write response), and check the register reset values, the
+  host regions of every burst and a full decode after the reset.
 - Coverage: the cover point of a lane failing inside an epoch after the
   spare is taken is hit by one lookaside run only, and cover points stop
   counting while a shifter fault has the assertions turned off.
