@@ -484,8 +484,8 @@ timed in this run.
        of the 396 words of both buffers, and the combiner read. Each bank
        sits on four ``fakeregfile_128x64`` macros, 16 in all. The lane
        rotates and the combiner's window keep four of their six mux stages.
-       The passing layout of the part ran at four lanes a word, with two mux
-       stages and 8 macros.
+       An earlier layout of the part, at four lanes a word with two mux
+       stages and 8 macros, passed as well.
      - 48 of the 64 lanes of every word, with their adds, pipeline flops and
        macro columns, and the last two mux stages of the rotates and the
        window. The job setup and the row walk, which drive the pieces and the
@@ -2049,16 +2049,16 @@ parasitics.
      - 6.36 GB
      - passed
    * - ``sx_raterec_accum_part`` at 16 lanes a word
-     - 41,667 after synthesis
+     - 42,792
      - 16
-     - not reached
-     - not reached
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
+     - 5,083 and 4,494 of macros
+     - 26,895
+     - 166.0 / 1,018.1
+     - 74.5 / 4.0
+     - 0
+     - 125.4 min
+     - 17.04 GB
+     - passed (current SDC, RTL of 7da1c2f)
    * - ``sx_out_gather``
      - 22,075
      - 0
@@ -2397,9 +2397,19 @@ router needed four iterations (4,475, 485, 267 and 0 violations). Its worst
 setup path at both corners runs from the register ``use_ptr`` to the output
 ``runs_ready`` (69.3 ps at WC), a path to a port of the part, timed against
 the port budget of the SDC. Its worst hold path runs from ``rank_map[10]``
-into the stand-in's read-data register. The accumulation part at 16 lanes
-a word (41,667 cells and 16 macros) has been synthesized by the flow and not
-laid out.
+into the stand-in's read-data register.
+
+The accumulation part at 16 lanes a word was laid out on the present RTL
+with the current SDC, with no other layout beside it (``make pnr
+PNR_UNIT=sx_raterec_accum_part PNR_CORES=6``). It has every net routed after
+seven router iterations (13,397, 2,000, 1,393, 52, 6, 6 and 0 violations),
+and detailed routing peaked at 17.0 GB. Its worst setup path at both
+corners runs from the input ``rd_buffer`` through the valid-flag lookup into
+``q_written``, as in the four-lane part. Its worst hold path at WC runs from
+the combiner address ``c_addr`` into the write address ``w_addr``, and at BC
+(4.0 ps) from a slice's registered write address into its macro. The part
+keeps four of the six mux stages of the lane rotates and combiner window,
+so the two stages of the 64-lane module that it leaves out are not timed.
 
 The layer-order ROM runs at 25 % utilization and a place density of 0.40,
 set in its own block of ``syn/config.mk``, because its first attempt, at
@@ -2962,28 +2972,26 @@ Not run
 
 These checks of the layout were not run or have no result:
 
-- Twenty-three layouts pass ``make pnr``. Eight ran with the SDC of
+- Twenty-four layouts pass ``make pnr``. Eight ran with the SDC of
   59ba27d: the output sender part, the four-lane accumulation part of
   ``sx_rate_recovery``, the HARQ planner, column staging and context table
   parts, the lookaside front part and the LLR reader part, and the
   node-processor group part at its third attempt. Four ran with the
   SDC of dc4e149: the store group part, the result writer part, the gather
-  and the row walk part. Eleven ran with the current SDC:
+  and the row walk part. Twelve ran with the current SDC:
   ``sx_online_test``, the node-processor lane, the intake part, the shift
   group part, the job delivery part, the job calculator part, the job setup
-  of ``sx_rate_recovery``, the combine pass part, the layer walk part and
+  and the 16-lane accumulation part of ``sx_rate_recovery``, the combine
+  pass part, the layer walk part and
   the layer-order ROM on the present RTL, and the soft-buffer DMA part at its fourth attempt. The store
   bank part has not finished.
-- Only eleven layouts have run with the current SDC. The SDC of
+- Only twelve layouts have run with the current SDC. The SDC of
   dc4e149 counted the maximum input delay and the output delays from the
   ideal clock edge, and that of 59ba27d every port delay. The setup and
   hold slack of the other layouts' port paths under the current SDC has
   not been measured.
-- The accumulation part at 16 lanes a word is prepared (synthesis by the
-  flow) but has not been laid out, because it is expected to need more than
-  two hours and more memory than was free beside the other layouts.
-- The rate recovery's accumulation is laid out only at four lanes a word,
-  with two of the six mux stages of its lane rotates and combiner window.
+- The rate recovery's accumulation is laid out only at 16 lanes a word,
+  with four of the six mux stages of its lane rotates and combiner window.
   ``sx_intake_dma`` is laid out only through its part with a job queue of
   8.
 - A layout part times the signals it shares with the rest of its unit at

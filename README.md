@@ -488,7 +488,7 @@ edge. Those rows have not been laid out again with the current SDC.
 | `sx_llr_intake_part` | `sx_llr_intake` with one of its eight LLR bit planes | 23,071 | 0 | 3,054 / 0 | 412.6 / 517.0 | 91.7 / 42.7 | 0 | 24.8 min, 10.82 GB | passes (current SDC, RTL of 7da1c2f, 25 % utilization) |
 | `sx_raterec_setup` | the job setup of `sx_rate_recovery` | 5,023 | 0 | 758 / 0 | 1,292.4 / 1,582.3 | 55.1 / 26.6 | 0 | 11.7 min, 4.73 GB | passes (current SDC, RTL of 7da1c2f) |
 | `sx_raterec_accum_part` | the accumulation of `sx_rate_recovery` at 4 lanes a word (`WORD_LANES`, 64 in the product) | 17,927 | 8 | 2,149 / 2,247 | 477.3 / 1,194.6 | 46.7 / 19.9 | 0 | 53 min, 7.0 GB | passes (the part at 4 lanes, before 16, RTL before the registered intake-buffer RAM slices) |
-| `sx_raterec_accum_part` | the accumulation at 16 lanes a word, with four of the six mux stages of its rotates | 41,667 after synthesis | 16 | not run | not run | not run | not run | not run | prepared, not run, expected to need more than two hours and more memory than was free |
+| `sx_raterec_accum_part` | the accumulation at 16 lanes a word, with four of the six mux stages of its rotates | 42,792 | 16 | 5,083 / 4,494 | 166.0 / 1,018.1 | 74.5 / 4.0 | 0 | 125.4 min, 17.04 GB | passes (current SDC, RTL of 7da1c2f, no other layout beside it) |
 | `sx_raterec_walk_part` | the job setup and row walk of `sx_rate_recovery`, with a registered stand-in for the accumulation | 16,669 | 0 | 2,513 / 0 | 69.3 / 952.6 | 55.9 / 24.3 | 0 | 30.6 min, 6.36 GB | passes (RTL of 6d023b3) |
 | `sx_harq_plan_part` | the planner of `sx_harq_combiner` | 14,599 | 0 | 2,248 / 0 | 246.1 / 438.4 | 30.7 / 47.3 | 0 | 51 min, 5.8 GB | passes |
 | `sx_harq_stage_part` | the column staging of `sx_harq_combiner`, one bit plane, with the pass's staging queue | 21,522 | 0 | 2,729 / 0 | 292.4 / 459.1 | 45.1 / 50.9 | 0 | 61 min, 6.7 GB | passes |
@@ -511,14 +511,11 @@ Cells "after synthesis" are those of the flow's own synthesis (`make
 pnr-step PNR_UNIT=<part>`), macros included. The area is that of the cells
 themselves, without fill, decap and tap cells, and that of the macros. A
 slack "after global routing" is the worst one in the flow's global-route
-report, on estimated parasitics, of a run that stopped later. The parts
-marked "not run" are written and synthesized by the flow, and those with
+report, on estimated parasitics, of a run that stopped later. Parts with
 macros have a checked floorplan with the macros placed by hand
-(`syn/pnr_macro_rows.tcl`), but were not laid out. Three detailed routes
-beside the other builds of the shared machine ran it out of memory. The
-16-lane accumulation part was not started, because it is expected to need
-more than two hours and more memory than was free beside the other
-layouts. The layer-order ROM and the gather have flat
+(`syn/pnr_macro_rows.tcl`). Three detailed routes beside the other builds
+of the shared machine ran it out of memory. The layer-order ROM and the
+gather have flat
 registered ports and are laid out whole (`make pnr PNR_UNIT=sx_layer_rom`).
 Paths between parts are not timed by a layout.
 
@@ -693,12 +690,12 @@ summary:
   concatenation. The rest of the RTL was searched only for casts of a one-bit select, and the
   gate-level decode is the check that would find another such difference.
 - Layout (`make pnr`): eight runs pass with the SDC of 59ba27d, four with
-  the SDC of dc4e149, and eleven with the current SDC, whose port delays all
+  the SDC of dc4e149, and twelve with the current SDC, whose port delays all
   carry the clock tree's insertion delay: the online test unit, the
   node-processor lane, the intake part, the shift group part, the job
   delivery part, the job calculator part, the rate recovery's job setup,
-  the combine pass part, the layer walk part and the layer-order ROM on the
-  present RTL, and the soft-buffer DMA part at its fourth
+  the 16-lane accumulation part, the combine pass part, the layer walk part
+  and the layer-order ROM on the present RTL, and the soft-buffer DMA part at its fourth
   attempt. The LLR reader and four-lane accumulation parts ran on RTL that
   has changed since (see the layout table). The parts that ran with
   the older SDCs have not been laid out again with the current SDC, so
@@ -711,8 +708,8 @@ summary:
   one macro group with its scatter, which passes at its second attempt with
   a 30 ps hold margin. The gather of the output unit and the result writer
   part pass, and so does the row walk part of the rate recovery. The
-  accumulation at 16 lanes a word is prepared but has no layout. The
-  layer-order ROM passes at its second attempt, at 25 % utilization. At BC the flow warns
+  accumulation part at 16 lanes a word passes with 4.0 ps of hold slack at
+  BC. The layer-order ROM passes at its second attempt, at 25 % utilization. At BC the flow warns
   that three arcs of the fast library are missing from the slow one.
 - Gate-level simulation (`make gls`): the decode and the reset-from-X
   check pass on the netlist of 50045a3, whose RTL is the present RTL. The
