@@ -667,7 +667,10 @@ summary:
   retransmission of the next epoch waits for a commit, which needs a sweep
   started after the epoch drained (25.28 LLRs a clock, `make
   test-lookaside-top-long`, intake/stream; 63.92 on new data). The spec
-  allows the early close.
+  allows the early close, and the wait follows its commit rule. The wait
+  grew when the column test of every group test was lengthened from 96 to
+  288 beats (9c1e5ea) and then to 322 beats (61beabe), which makes each
+  sweep longer.
 - The layer-order ROM holds 150,366 bits in gates with the gapped orders.
 - The worst path of the lookaside top (an APB input to `apb_pslverr`, port
   to port) has 19.9 ps of margin within the port budgets (`make synth
