@@ -797,6 +797,17 @@ proof holds for every trace from reset up to the depth given.
      - 11
      - 52
      - ``a_abort_after_results`` (``test-out``)
+   * - A layer's phase 2 operations start no earlier than the cycle of its
+       last phase 1 read in the same slot, its last phase 2 operation comes
+       at least a cycle after that read, and a read-only layer's single
+       operation is both first and last
+     - ``sx_seq_top``
+     - package size
+     - prove (k-induction)
+     - 2
+     - 160
+     - ``a_write_after_read`` (``test-seq-loop``), ``a_read_only_single``
+       (``test-seq``)
    * - A zero syndrome is reported only for an iteration or read-only pass
        whose layers all passed their parity check
      - ``sx_seq_top``
@@ -846,14 +857,17 @@ proof holds for every trace from reset up to the depth given.
      - 12
      - ``a_filler_zero`` (``test-raterec``, ``test-raterec-sweep``)
 
-The rate recovery rows give the times of the last ``make formal`` run, two
+The rate recovery rows give the times of a ``make formal`` run, two
 proofs at a time (``FORMAL_JOBS`` 2) on a machine shared with other jobs
 (load average about 28 on 8 cores). It passed all 20 proofs in 600 s and
-1,000 s of CPU time. The other rows give the times of an earlier
+1,000 s of CPU time. The write-after-read row gives its time in a later
+``make formal`` run of all 21 proofs one at a time (``FORMAL_JOBS`` 1) at a
+load average of about 8, which passed in 1,518 s and in which the syndrome
+proof took 158 s. The other rows give the times of an earlier
 ``taskset -c 0,1 make formal`` at a load average of 10 to 13, which took
 223 s on two cores and 436 s of CPU time for the 14 proofs it then had (the
-shift network proof 151 s on one core). The proofs that both runs share took
-1.33 times as long in the last run, and the last run scaled down by that
+shift network proof 151 s on one core). The proofs that this run and the
+20-proof run share took 1.33 times as long in the 20-proof run, and that run scaled down by that
 ratio comes to about 450 s on two cores, which was not measured. The rate
 recovery value proofs take most of their time (about 100 s of each, under
 that load) in Yosys, which maps the 64-lane accumulator to an and-inverter
@@ -863,6 +877,35 @@ The DMA harness models the memory (read data only for an accepted read,
 16 beats to a burst, the last one marked) and the combine pass (a slot
 buffer taken only when offered, a write address pushed only with room). The
 property does not depend on the length of the write bursts.
+
+The write-after-read proof watches the array port of the sequencer with
+the syndrome harness and no assumption beyond its start in reset. For each
+slot it notes the cycle after the layer's last phase 1 read and clears the
+note at the layer's last phase 2 operation, at the next first read in the
+slot and when the run ends. A phase 2 operation needs the note or the last
+read of its slot in its own cycle, and the last phase 2 operation needs the
+note, so it comes at least a cycle after the last read. To make this
+inductive, the property module counts the layers of a run, modulo 6, at
+four steps (first read issued, last read issued, reads done, last operation
+issued) and asserts that every read and operation in flight, from the walk's layer
+queue to the array port, belongs to the layer that its place implies: the
+write side holds the issued layers in read order, each in its own slot, the
+busy slots are those of the layers in flight, the count of ready layers of
+the write stage matches, no queue overflows, and no layer of one edge
+reaches the write side. The last holds because no row of the base-graph ROM
+has one edge (unused rows read zero). A module bound into every FIFO
+(``dv/formal/common/sx_fifo_pointer_prop.sv``) asserts that its pointers
+and count agree. Every helper assertion is a property of the shipped
+sequencer, not an assumption.
+
+The proof leaves out the values that the operations carry (index, Q RAM and
+bank address), which ``test-seq`` checks, and it says nothing about
+progress: a layer that never writes passes, and so do the speculative
+layers that a code block abandons after their reads. It covers the
+sequencer alone, not the array's own timing that needs the rule. Its first
+property is the expression of ``a_write_after_read`` in the array's checker
+with a stricter note, which the array clears only at a last write and at
+the first read of a new code block.
 
 The context property and the epoch property together give the requirement
 that a context flips only after a qualifying passing sweep: the table flips
@@ -909,7 +952,13 @@ from reset by hand with ``sby``. A context flip was reached after 6
 cycles, an epoch commit after 6, a soft-buffer read landing after 11 and a
 zero-syndrome report after 36 (``abc bmc3``), and an abort message that
 names the watched epoch after a decoded job of that epoch was taken after 7
-(``smtbmc bitwuzla``). For the shift network, the
+(``smtbmc bitwuzla``). For the write-after-read proof, an operation in the
+cycle of its own layer's last read was reached after 30 cycles, the last
+operation of a layer that writes after 32 and a read-only operation after
+31 (``abc bmc3``). A copy of ``sx_seq_write.sv`` whose read-only operation
+goes in the cycle that its layer's reads are done, a cycle early, failed
+``a_last_write_after_read`` in the search from reset at step 30
+(``smtbmc bitwuzla`` and ``abc bmc3``). For the shift network, the
 expected source lane was changed to (z + rotate + 1), and the search failed
 on the first checked column. The FIFO and job-queue proofs were not
 checked this way. For the rate recovery proofs, a cover of the hand-over

@@ -174,7 +174,8 @@ Working and tested (`make test` unless noted):
 - coverage (`make coverage`, in CI after `make test`): line, branch and the
   test plan's cover points over the instrumented runs of `make test`;
 - proofs (`make formal`, in CI): SymbiYosys proofs of the shifter bijection,
-  the zero-syndrome rule, the context flip and epoch commit, the soft-buffer
+  the zero-syndrome rule, the sequencer's write-after-read order on the
+  array port, the context flip and epoch commit, the soft-buffer
   slot reservation, job handle ownership, FIFO order and the abort order of
   the output unit, each with a concurrent-assertion twin in its unit's bound
   checker. The rate-recovery invariant is proved for listed jobs plus
