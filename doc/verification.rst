@@ -842,8 +842,8 @@ proof holds for every trace from reset up to the depth given.
      - prove (k-induction)
      - 2
      - 160
-     - ``a_write_after_read`` (``test-seq-loop``), ``a_read_only_single``
-       (``test-seq``)
+     - ``a_write_after_read`` and ``a_last_write_after_read``
+       (``test-seq-loop``, ``test-np``), ``a_read_only_single`` (``test-seq``)
    * - A zero syndrome is reported only for an iteration or read-only pass
        whose layers all passed their parity check
      - ``sx_seq_top``
