@@ -213,7 +213,13 @@ Working and tested (`make test` unless noted):
 ## Results
 
 Every figure names the make target that measured it. Targets are the
-requirements' figures.
+requirements' figures. "The present RTL" and "the RTL of this README" mean
+the synthesized RTL, which has not changed since 7da1c2f. Since then one
+bound checker has gained an assertion (`a_last_write_after_read` in
+`sx_np_array_chk`), so the simulation runs named on earlier commits ran
+without it. `make test` (the CI run below) and `make test-top-long` ran with
+it on 3d31a57: `test-top-long` gives 21 of its 22 runs passing and the listed
+`abort_twice/second_abort` failing, as on 0d2ece6.
 
 Iteration time at the top level, per iteration, from the sequencer's
 iteration probe, on the requirement's grid at 200-cycle read latency and
