@@ -613,7 +613,14 @@ HOME, took 58.2 minutes on six of the eight cores of this machine
 passed: 1,107 lines pass, the 21 failing lines are all listed known
 issues, 30 mutant rows give 26 killed, 2 proved and 2 waived, coverage is
 98.9 % of lines and 98.4 % of branches with 67 of 67 cover points, and 21
-of 21 proofs pass.
+of 21 proofs pass. The second run, on a clean clone of 5682bef (the same
+tree with these CI figures) under `taskset -c 0,1` with `TEST_JOBS=2` and an
+empty HOME, passed with the same results in 104.4 minutes (`make -j3 lint
+elab test` 5,540 s, `make coverage` 14 s, `make formal` 700 s), within the
+120-minute limit of CI but with only 15.6 minutes to spare. `make
+test-top-long` ran on the other six cores for its first 55 minutes. Both
+cores were busy throughout (218.7 minutes of user CPU time), and
+`test-mutants` (5,173 s, 2,123 s of CPU) was the longest target.
 
 Outside CI: `make test-top-long` (longer random runs and the largest
 transport blocks), `make test-lookaside-top-long`, `make schedule` (the
