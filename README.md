@@ -749,8 +749,8 @@ summary:
   block still takes its LLR packet, and the interface requires the refusal.
   The nine lookaside `reset` soak runs also pass on 3d31a57, with the
   register and host-region checks that every reset run makes, and their
-  mid-traffic reset comes before the first completion entry. The `reset_*` runs of `make test-lookaside-top`
-  reset the block with a completion entry or a result burst in flight, at
+  mid-traffic reset comes before the first completion entry. The `reset_*`
+  runs of `make test-lookaside-top` reset the block with a completion entry or a result burst in flight, at
   points taken from the host port (after the address, after the data,
   around the write response), and check the register reset values, the
   host regions of every burst and a full decode after the reset.
