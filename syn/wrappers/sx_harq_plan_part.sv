@@ -11,8 +11,11 @@ module sx_harq_plan_part
     input  logic                                    clk,
     input  logic                                    rst_n,
     // Job and its context at start
-    input  logic                                    in_valid,
-    output logic                                    in_ready,
+    input  logic                                    job_valid,
+    output logic                                    job_ready,
+    input  logic                                    job_decode,
+    input  logic                                    snap_valid,
+    output logic                                    snap_ready,
     input  job_t                                    in_job,
     input  epoch_t                                  in_epoch,
     input  ctx_snap_t                               in_snap,
@@ -46,9 +49,29 @@ module sx_harq_plan_part
     input  logic      [    PLAN_W-1:0]              free_index
 );
 
+  logic        live_q;
+  logic        live;
+  logic        in_valid;
+  logic        in_ready;
   walk_plan_t  walk_plan_entry [PLANS];
   pass_plan_t  pass_plan_entry [PLANS];
   stage_plan_t stage_plan_entry[PLANS];
+
+  // Job intake of sx_harq_combiner, repeated here so that the layout holds
+  // it. It is the combiner's only logic outside its modules.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
+  assign live = rst_n && live_q;
+
+  assign in_valid = job_valid && job_decode && snap_valid;
+  assign job_ready = live && (!job_decode || (snap_valid && in_ready));
+  assign snap_ready = in_valid && in_ready;
 
   // Bring the plan table out flat
   always_comb begin
