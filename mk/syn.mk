@@ -6,7 +6,6 @@ SYN_UNITS_PY := $(PYTHON) $(SYN_DIR)/units.py
 
 # Unit tops from the shipped file list, or a list given on the command line
 UNITS     ?= $(shell $(SYN_UNITS_PY) units --filelist $(RTL_F))
-PNR_UNIT  ?= sx_rate_recovery
 PNR_CORES ?= $(shell nproc)
 
 # A unit with interface ports is built through its flat wrapper, and a
@@ -62,7 +61,9 @@ syn-unit-%:
 # A layout part, which stands for a unit too large to route here, is a
 # module of its own in syn/wrappers/ named by PNR_UNIT (make pnr
 # PNR_UNIT=sx_np_group_part). A module with flat ports from the RTL can be
-# named as it is (make pnr PNR_UNIT=sx_store_bank).
+# named as it is (make pnr PNR_UNIT=sx_out_gather). Without PNR_UNIT, make pnr
+# lays out every layout of the plan.
+PNR_UNIT ?=
 pnr_part = $(wildcard $(SYN_DIR)/wrappers/$(1).sv)
 # A part may replace RTL modules by stand-ins in syn/wrappers/<part>/, each
 # file named as the RTL file it replaces (the row walk part of the rate
@@ -86,6 +87,36 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	SX_PNR_TOP=$(PNR_TOP) SX_PNR_NICKNAME=$(PNR_UNIT) \
 	SX_PNR_SOURCES="$(addprefix $(PNR_WORK)/src/,$(notdir $(PNR_SOURCES)))"
 
+# Stop a target that works on one layout when none is named, before it
+# removes the folder of every layout
+PNR_NEED_UNIT = @test -n "$(strip $(PNR_UNIT))" || { echo "pnr: name the layout with PNR_UNIT=<layout>"; exit 1; }
+
+# The plan lists every layout with its sources, peak memory, unit and the
+# modules it holds. PNR_JOBS layouts run at once (the cores divided by
+# PNR_CORES), as long as their peaks fit in PNR_MEMORY_GB (the machine's
+# memory less 2 GB).
+PNR_PLAN      ?= $(SYN_DIR)/pnr_plan.txt
+PNR_JOBS      ?=
+PNR_MEMORY_GB ?=
+PNR_MAKE      := $(MAKE)
+PNR_PLAN_PY    = $(PYTHON) $(SYN_DIR)/pnr_plan.py --plan $(PNR_PLAN) --pnr-root $(abspath $(SYN_BUILD)/pnr)
+
+.PHONY: pnr-plan-check pnr-summary
+
+ifeq ($(strip $(PNR_UNIT)),)
+# Check the plan, lay out each layout in its own work folder, and judge them
+# all. A failed layout does not stop the others, and the target fails at the
+# end if any step failed.
+pnr: syn-tools
+	@test -x /usr/bin/time || { echo "pnr: /usr/bin/time not found"; exit 1; }
+	@status=0; \
+	$(PNR_PLAN_PY) check || status=1; \
+	$(PNR_PLAN_PY) run --make "$(PNR_MAKE)" --cores $(PNR_CORES) \
+		$(if $(PNR_JOBS),--jobs $(PNR_JOBS)) $(if $(PNR_MEMORY_GB),--memory-gb $(PNR_MEMORY_GB)) || status=1; \
+	$(PNR_PLAN_PY) summary --python $(PYTHON) || status=1; \
+	if [ $$status -ne 0 ]; then echo "pnr: FAILED"; else echo "pnr: every layout of the plan passed"; fi; \
+	exit $$status
+else
 # The flow runs on a copy of the sources and settings, so later edits cannot
 # reach it.
 # /usr/bin/time records the run time and the peak memory of the flow.
@@ -98,6 +129,15 @@ pnr: syn-tools
 	@nice /usr/bin/time -v -o $(PNR_WORK)/time.log $(PNR_FLOW) finish > $(PNR_WORK)/flow.log 2>&1 \
 		|| { tail -40 $(PNR_WORK)/flow.log; echo "pnr: $(PNR_UNIT) FAILED (flow stopped)"; exit 1; }
 	@$(MAKE) --no-print-directory pnr-check
+endif
+
+# Check the plan alone: every module of every unit must be held by a layout
+pnr-plan-check:
+	@$(PNR_PLAN_PY) check
+
+# Judge the layouts of the plan from their work folders, without running any
+pnr-summary:
+	@$(PNR_PLAN_PY) summary --python $(PYTHON)
 
 # Run the flow of a part up to one step (make pnr-step PNR_UNIT=<part>
 # PNR_STEP=floorplan), to check its synthesis or macro placement before a
@@ -106,6 +146,7 @@ PNR_STEP ?= synth
 
 .PHONY: pnr-step
 pnr-step: syn-tools
+	$(PNR_NEED_UNIT)
 	@echo "pnr: $(PNR_UNIT) as $(PNR_TOP) up to $(PNR_STEP), work in $(PNR_WORK)"
 	@rm -rf $(PNR_WORK) && mkdir -p $(PNR_WORK)/src
 	@cp $(PNR_SOURCES) $(PNR_SETTINGS) $(PNR_WORK)/src/
@@ -118,6 +159,7 @@ pnr-step: syn-tools
 # time_<n>.log, so the figures of every part of the run remain.
 .PHONY: pnr-resume
 pnr-resume: syn-tools
+	$(PNR_NEED_UNIT)
 	@test -f $(PNR_WORK)/src/config.mk || { echo "pnr: no earlier layout of $(PNR_UNIT) to resume"; exit 1; }
 	@n=1; while [ -f $(PNR_WORK)/time_$$n.log ]; do n=$$((n + 1)); done; \
 		mv $(PNR_WORK)/time.log $(PNR_WORK)/time_$$n.log && echo "pnr: earlier time log kept as time_$$n.log"
@@ -129,6 +171,7 @@ pnr-resume: syn-tools
 # Check a finished layout again without rerunning the flow
 .PHONY: pnr-check
 pnr-check:
+	$(PNR_NEED_UNIT)
 	@echo "pnr: checking the routed design, log in $(PNR_WORK)/check.log"
 	@rm -f $(PNR_WORK)/pnr_check.rpt
 	@$(PNR_FLOW) run RUN_SCRIPT=$(abspath $(SYN_DIR)/pnr_check.tcl) \
