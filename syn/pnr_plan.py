@@ -22,7 +22,8 @@ FILE_LISTS = {
 # beside the core in the lookaside top
 CORE = "sx_ldpc_core"
 
-# Defines of the flow's synthesis (SYNTH_ARGS and VERILOG_DEFINES)
+# Defines of the flow's synthesis, as VERILOG_DEFINES of syn/config.mk
+# gives them
 SYNTH_DEFINES = {"SX_ASAP7_MACROS"}
 
 # Settings that make pnr copies beside the sources
@@ -64,7 +65,9 @@ KEYWORDS = {
     "string", "type", "begin", "end", "if", "else", "for", "case", "casez", "casex", "endcase",
     "default", "generate", "endgenerate", "module", "endmodule", "bind", "alias", "defparam",
 }
-CONSTANT_NAME = re.compile(r"^[A-Z][A-Z0-9_]*$")
+
+
+IDENTIFIER = re.compile(r"^[A-Za-z_][A-Za-z0-9_]*$")
 
 
 class PlanError(Exception):
@@ -81,12 +84,11 @@ class Token:
 
 
 class Module:
-    """One module definition with its instances and body tokens."""
+    """One module definition with its items and instances."""
 
-    def __init__(self, name, path, line):
+    def __init__(self, name, path):
         self.name = name
         self.path = path
-        self.line = line
         self.parameters = set()
         self.items = []
         self.instances = []
@@ -231,7 +233,6 @@ def parse_file(path):
         if token.kind == "name" and token.text in DESIGN_UNITS:
             kind = token.text
             end_word = "end" + kind
-            start = index
             index += 1
             while index < len(tokens) and tokens[index].text in ("automatic", "static", "virtual"):
                 index += 1
@@ -246,7 +247,7 @@ def parse_file(path):
             if end >= len(tokens):
                 raise PlanError(f"{path}:{token.line}: {kind} {name} has no {end_word}")
             if kind == "module":
-                modules.append(parse_module(tokens[index + 1:end], name, path, tokens[start].line))
+                modules.append(parse_module(tokens[index + 1:end], name, path))
             elif kind == "interface":
                 interfaces.add(name)
             elif kind == "package":
@@ -288,9 +289,9 @@ def declared_constants(tokens):
     return names
 
 
-def parse_module(tokens, name, path, line):
+def parse_module(tokens, name, path):
     """Read a module's header and body items."""
-    module = Module(name, path, line)
+    module = Module(name, path)
     index = 0
     # Header: imports, parameter ports and ports up to the first ; outside them
     while index < len(tokens) and tokens[index].text != ";":
@@ -487,7 +488,7 @@ def read_items(tokens, index, items, path, nested):
 def plain_select(tokens, constants):
     """A select inside [] is plain when every name in it is a constant."""
     for token in tokens:
-        if token.kind == "name" and token.text not in constants and not CONSTANT_NAME.match(token.text):
+        if token.kind == "name" and token.text not in constants:
             return False
         if token.kind in ("cast", "pattern", "string"):
             return False
@@ -664,6 +665,11 @@ def read_plan(path):
             continue
         fields = line.split()
         where = f"{path.name} line {number}"
+        # Names become work folders that make pnr removes, so only identifiers pass
+        names = fields[1:3] if fields[0] == "wires" else fields[:1] + fields[3:]
+        for name in names:
+            if not IDENTIFIER.match(name):
+                raise PlanError(f"{where}: {name!r} is not a module name")
         if fields[0] == "wires":
             if len(fields) < 4:
                 raise PlanError(f"{where}: a wires line needs a unit, a module and a reason")
@@ -704,7 +710,7 @@ def distinct_layouts(lines):
 # check
 
 def check(root, plan_path, quiet=False):
-    """Apply the coverage rule; return the list of problems."""
+    """Apply the coverage rule; return the errors in the plan and the modules held by none."""
     def say(text):
         if not quiet:
             print(text, flush=True)
@@ -809,6 +815,7 @@ def check(root, plan_path, quiet=False):
         held[entry.unit].setdefault(entry.module, []).append("connection only")
 
     # Coverage of every unit
+    not_held = 0
     for unit, kind in unit_kind.items():
         modules = designs[kind].below(unit)
         missing = [name for name in modules if name not in held[unit]]
@@ -818,15 +825,16 @@ def check(root, plan_path, quiet=False):
                 say(f"pnr plan:   {name}: {', '.join(held[unit][name])}")
         for name in missing:
             say(f"pnr plan:   {name}: NOT HELD by any layout of {unit}")
-            problems.append(f"{unit}: {name} is held by no layout")
+        not_held += len(missing)
 
-    if problems:
-        for problem in problems:
-            say(f"pnr plan: {problem}")
-        say(f"pnr plan: FAILED ({len(problems)} problems)")
+    for problem in problems:
+        say(f"pnr plan: {problem}")
+    if problems or not_held:
+        say(f"pnr plan: FAILED ({len(problems)} errors in the plan, {not_held} modules of units "
+            f"held by no layout)")
     else:
         say("pnr plan: every module of every unit is held")
-    return problems
+    return len(problems), not_held
 
 
 # run
@@ -970,8 +978,11 @@ def summary(root, plan_path, pnr_root, python):
             reason = f"no work folder {work}"
         else:
             command = [python, str(root / "syn" / "pnr_check.py"), "--work", str(work), "--unit", name]
-            result = subprocess.run(command, capture_output=True, text=True)
             try:
+                try:
+                    result = subprocess.run(command, capture_output=True, text=True)
+                except OSError as error:
+                    raise PlanError(f"pnr_check.py did not run: {error}")
                 if result.stderr.strip():
                     raise PlanError(f"pnr_check.py wrote to stderr: {result.stderr.strip().splitlines()[-1]}")
                 figures = read_check_output(result.stdout, name)
@@ -1012,9 +1023,9 @@ def summary(root, plan_path, pnr_root, python):
                ("unrouted", "Unrouted"), ("time", "Run time"), ("peak", "Peak GB"), ("result", "Result")]
     widths = {key: max(len(title), *(len(str(row.get(key, "-"))) for row in rows)) for key, title in columns}
     print("pnr: layout summary")
-    print("  ".join(title.ljust(widths[key]) for key, title in columns))
+    print("  ".join(title.ljust(widths[key]) for key, title in columns).rstrip())
     for row in rows:
-        print("  ".join(str(row.get(key, "-")).ljust(widths[key]) for key, _ in columns))
+        print("  ".join(str(row.get(key, "-")).ljust(widths[key]) for key, _ in columns).rstrip())
     for failure in failures:
         print(f"pnr: {failure}")
     passed = sum(1 for row in rows if row["result"] == "passed")
@@ -1040,7 +1051,7 @@ def main():
     pnr_root = (root / args.pnr_root).resolve()
     try:
         if args.command == "check":
-            return 1 if check(root, plan_path) else 0
+            return 1 if any(check(root, plan_path)) else 0
         if args.command == "run":
             if args.cores < 1:
                 raise PlanError("the cores of a layout must be at least 1")
@@ -1049,15 +1060,16 @@ def main():
             return run(root, plan_path, args.make, args.cores, jobs, memory_gb, pnr_root)
         failures = summary(root, plan_path, pnr_root, args.python)
         try:
-            problems = check(root, plan_path, quiet=True)
+            errors, not_held = check(root, plan_path, quiet=True)
+            verdict = f"{errors} errors in the plan, {not_held} modules of units held by no layout"
         except PlanError as error:
-            problems = [str(error)]
-        if problems:
-            print(f"pnr: the layout plan does not hold every module ({len(problems)} problems, "
-                  f"see make pnr-plan-check)")
+            errors, not_held = 1, 0
+            verdict = str(error)
+        if errors or not_held:
+            print(f"pnr: the layout plan FAILED its check ({verdict}, see make pnr-plan-check)")
         else:
             print("pnr: the layout plan holds every module of every unit")
-        return 1 if failures or problems else 0
+        return 1 if failures or errors or not_held else 0
     except PlanError as error:
         print(f"pnr plan: FAILED ({error})")
         return 1
