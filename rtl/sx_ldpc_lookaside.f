@@ -15,5 +15,6 @@ rtl/front/sx_front_ring.sv
 rtl/intake/sx_intake_dma.sv
 rtl/out/sx_out_dma.sv
 rtl/top/sx_host_arbiter.sv
+rtl/top/sx_sb_write_count.sv
 rtl/top/sx_ldpc_core.sv
 rtl/top/sx_ldpc_lookaside.sv

@@ -4,4 +4,5 @@ rtl/harq/sx_harq_plan.sv
 rtl/harq/sx_sb_dma.sv
 rtl/harq/sx_harq_pass.sv
 rtl/harq/sx_harq_stage.sv
+rtl/harq/sx_harq_intake.sv
 rtl/harq/sx_harq_combiner.sv

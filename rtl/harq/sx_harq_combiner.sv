@@ -18,10 +18,6 @@ module sx_harq_combiner
     sx_cfg_if.soft_buffer cfg
 );
 
-  logic                              live;
-
-  logic                              live_q;
-
   // Context table
   logic                              snap_valid;
   logic                              snap_ready;
@@ -78,21 +74,18 @@ module sx_harq_combiner
   logic                              st_ready;
   stage_beat_t                       st_beat;
 
-  // Offer and take nothing while in reset, from its first cycle on
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      live_q <= 1'b0;
-    end else begin
-      live_q <= 1'b1;
-    end
-  end
-
-  assign live = rst_n && live_q;
-
-  // Take jobs; those that do not decode are dropped here
-  assign plan_in_valid = job.valid && job.decode && snap_valid;
-  assign job.ready = live && (!job.decode || (snap_valid && plan_in_ready));
-  assign snap_ready = plan_in_valid && plan_in_ready;
+  // Job intake
+  sx_harq_intake u_intake (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .job_valid (job.valid),
+      .job_decode(job.decode),
+      .job_ready (job.ready),
+      .snap_valid(snap_valid),
+      .snap_ready(snap_ready),
+      .plan_valid(plan_in_valid),
+      .plan_ready(plan_in_ready)
+  );
 
   sx_harq_ctx u_ctx (
       .clk         (clk),

@@ -12,8 +12,6 @@ module sx_ldpc_core
     output logic               irq
 );
 
-  localparam int SB_WRITES_W = 8;
-
   // Job records, one hand-off per consumer
   sx_job_if job_intake ();
   sx_job_if job_raterec ();
@@ -187,17 +185,15 @@ module sx_ldpc_core
   // Count soft-buffer writes awaiting their response. The epoch manager
   // also waits for every started job's drain report, which covers writes
   // the combiner has queued but not yet issued.
-  logic [SB_WRITES_W-1:0] sb_writes_open;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      sb_writes_open <= '0;
-    end else begin
-      sb_writes_open <= sb_writes_open + SB_WRITES_W'(sb.awvalid && sb.awready)
-          - SB_WRITES_W'(sb.bvalid && sb.bready);
-    end
-  end
-
-  assign sweep.sb_writes_idle = (sb_writes_open == '0) && !sb.awvalid && !sb.wvalid;
+  sx_sb_write_count u_sb_writes (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .aw_valid(sb.awvalid),
+      .aw_ready(sb.awready),
+      .w_valid (sb.wvalid),
+      .b_valid (sb.bvalid),
+      .b_ready (sb.bready),
+      .idle    (sweep.sb_writes_idle)
+  );
 
 endmodule

@@ -49,29 +49,24 @@ module sx_harq_plan_part
     input  logic      [    PLAN_W-1:0]              free_index
 );
 
-  logic        live_q;
-  logic        live;
   logic        in_valid;
   logic        in_ready;
   walk_plan_t  walk_plan_entry [PLANS];
   pass_plan_t  pass_plan_entry [PLANS];
   stage_plan_t stage_plan_entry[PLANS];
 
-  // Job intake of sx_harq_combiner, repeated here so that the layout holds
-  // it. It is the combiner's only logic outside its modules.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      live_q <= 1'b0;
-    end else begin
-      live_q <= 1'b1;
-    end
-  end
-
-  assign live = rst_n && live_q;
-
-  assign in_valid = job_valid && job_decode && snap_valid;
-  assign job_ready = live && (!job_decode || (snap_valid && in_ready));
-  assign snap_ready = in_valid && in_ready;
+  // Job intake of the combiner
+  sx_harq_intake u_intake (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .job_valid (job_valid),
+      .job_decode(job_decode),
+      .job_ready (job_ready),
+      .snap_valid(snap_valid),
+      .snap_ready(snap_ready),
+      .plan_valid(in_valid),
+      .plan_ready(in_ready)
+  );
 
   // Bring the plan table out flat
   always_comb begin
