@@ -740,7 +740,8 @@ def check(root, plan_path, quiet=False):
             unit_kind.setdefault(name, kind)
         say(f"pnr plan: {kind} top {top}, units {' '.join(children)}")
 
-    # Modules above the units, which the coverage rule does not reach
+    # Modules above the units must only connect them, because no layout
+    # holds them
     above = []
     for kind, design in designs.items():
         top = units.sources(FILE_LISTS[kind], root)[-1]
@@ -750,8 +751,8 @@ def check(root, plan_path, quiet=False):
             above.append(name)
             findings = logic_of(design.modules[name], design.constants, design.modules)
             if findings:
-                say(f"pnr plan: note: {name} holds logic outside every unit, which no layout "
-                    f"holds ({'; '.join(findings)})")
+                problems.append(f"{name} holds logic outside every unit, which no layout holds "
+                                f"({'; '.join(findings[:5])})")
             else:
                 say(f"pnr plan: note: {name} is connection only")
 
