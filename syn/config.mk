@@ -159,3 +159,20 @@ export MACRO_PLACEMENT_TCL = $(SX_SYN_DIR)/pnr_macro_rows.tcl
 export SX_MACRO_COLUMNS    = 5
 export SX_MACRO_CHANNEL    = 12
 endif
+
+# Lookaside LLR reader, whole
+# The 16 macros of the beat buffer are placed by hand in two rows of eight,
+# one row per RAM row, with 12 um channels for the cells at their pins,
+# because with the macro placer's placement detailed placement in clock tree
+# synthesis found no site for a clock buffer (DPL-0036). The die is made
+# larger than the shared setting gives, to leave room around the block. The
+# buffer limit is raised as in the LLR reader part.
+ifeq ($(SX_PNR_NICKNAME),sx_intake_dma)
+export CORE_UTILIZATION      = 25
+export MACRO_PLACEMENT_TCL   = $(SX_SYN_DIR)/pnr_macro_rows.tcl
+export SX_MACRO_COLUMNS      = 8
+export SX_MACRO_CHANNEL      = 12
+export SX_MAX_BUFFER_PERCENT := 50
+export PRE_CTS_TCL          := $(SX_SYN_DIR)/pnr_buffer_limit.tcl
+export PRE_GLOBAL_ROUTE_TCL := $(SX_SYN_DIR)/pnr_buffer_limit.tcl
+endif
