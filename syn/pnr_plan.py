@@ -635,6 +635,33 @@ def layout_sources(root, layout, filelist):
     return files, top, stand_ins
 
 
+def layout_blackboxes(root, layout):
+    """The modules that syn/config.mk reads as black boxes in a layout's synthesis."""
+    config = root / "syn" / "config.mk"
+    if not config.exists():
+        raise PlanError(f"no {config}")
+    nickname = None
+    found = []
+    for number, raw in enumerate(config.read_text().splitlines(), 1):
+        line = raw.split("#")[0].strip()
+        block = re.match(r"ifeq\s*\(\$\(SX_PNR_NICKNAME\),\s*(\S+?)\s*\)$", line)
+        if block:
+            nickname = block.group(1)
+            continue
+        if line == "endif":
+            nickname = None
+            continue
+        setting = re.match(r"(?:export\s+)?SYNTH_BLACKBOXES\s*(\+?=|:=)\s*(.*)$", line)
+        if setting:
+            if nickname is None:
+                raise PlanError(f"{config}:{number}: SYNTH_BLACKBOXES outside a layout's block")
+            if nickname == layout:
+                if setting.group(1) != "+=":
+                    found = []
+                found += setting.group(2).split()
+    return found
+
+
 class PlanLine:
     def __init__(self, number, layout, sources, peak_gb, unit, modules):
         self.number = number
@@ -778,8 +805,22 @@ def check(root, plan_path, quiet=False):
             problems.append(f"{where}: unknown layout: no syn/wrappers/{line.layout}.sv and no "
                             f"module {line.layout} in the {line.sources} sources")
             continue
+        # A module read as a black box is replaced by ports of the part, so
+        # neither it nor anything below it is held
         stand_in_files = set(stand_ins)
-        contents = [name for name in layout_design.below(top)
+        boxes = layout_blackboxes(root, line.layout)
+        unknown = [name for name in boxes if name not in layout_design.modules]
+        if unknown:
+            problems.append(f"{where}: black boxes {' '.join(unknown)} are not modules of the layout")
+        contents = []
+        pending = [top]
+        while pending:
+            current = pending.pop(0)
+            if current in contents or current in boxes:
+                continue
+            contents.append(current)
+            pending.extend(layout_design.children(current))
+        contents = [name for name in contents
                     if layout_design.modules[name].path not in stand_in_files
                     and name in design.modules]
         unit_modules = design.below(line.unit)
