@@ -159,3 +159,24 @@ export MACRO_PLACEMENT_TCL = $(SX_SYN_DIR)/pnr_macro_rows.tcl
 export SX_MACRO_COLUMNS    = 5
 export SX_MACRO_CHANNEL    = 12
 endif
+
+# Layer sequencer stream part
+# The part holds the sequencer's own logic, so the layer-order ROM, the
+# base-graph ROM, the layer walk and the column read stream, which are laid
+# out elsewhere, are read as black boxes and brought out to ports by
+# syn/pnr_module_ports.tcl.
+ifeq ($(SX_PNR_NICKNAME),sx_seq_stream_part)
+export SYNTH_BLACKBOXES       = sx_layer_rom sx_bg_rom sx_seq_walk sx_seq_edges
+export SYNTH_CANONICALIZE_TCL = $(SX_SYN_DIR)/pnr_module_ports.tcl
+endif
+
+# Output check part
+# The part holds the output unit's own logic, so the gather, the payload
+# buffer, the packer and the queues, which are laid out elsewhere, are read as
+# black boxes and brought out to ports by syn/pnr_module_ports.tcl. The
+# sender stays in the part, because the front end cannot read a black box
+# with an interface port.
+ifeq ($(SX_PNR_NICKNAME),sx_out_check_part)
+export SYNTH_BLACKBOXES       = sx_out_gather sx_ram_1r1w sx_out_pack sx_fifo
+export SYNTH_CANONICALIZE_TCL = $(SX_SYN_DIR)/pnr_module_ports.tcl
+endif
