@@ -78,6 +78,7 @@ PNR_SOURCES  = $(filter-out $(addprefix %/,$(notdir $(PNR_STAND_INS))),\
 	$(shell $(SYN_UNITS_PY) sources --filelist $(RTL_F))) $(PNR_STAND_INS) $(call pnr_wrapper,$(PNR_UNIT))
 
 PNR_SETTINGS = $(SYN_DIR)/config.mk $(SYN_DIR)/constraint.sdc $(SYN_DIR)/pnr_buffer_limit.tcl \
+	$(SYN_DIR)/pnr_module_ports.tcl \
 	$(SYN_DIR)/pnr_macro_rows.tcl
 
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
