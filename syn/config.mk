@@ -175,12 +175,11 @@ endif
 # buffer, the packer and the queues, which are laid out elsewhere, are read as
 # black boxes and brought out to ports by syn/pnr_module_ports.tcl. The
 # sender stays in the part, because the front end cannot read a black box
-# with an interface port. The part has 4,604 port bits, among them the 400
-# hard-decision bits and the 384 column bits that pass from port to port
-# between the gather and the packer, so the die is made large enough for
-# about twice as many pin slots. At the shared 35 % it would give about 3,100.
+# with an interface port. The die is made larger than the shared setting
+# gives, because the part keeps about 2,000 port bits, mostly the payload
+# buffer's data and the queue entries.
 ifeq ($(SX_PNR_NICKNAME),sx_out_check_part)
 export SYNTH_BLACKBOXES       = sx_out_gather sx_ram_1r1w sx_out_pack sx_fifo
 export SYNTH_CANONICALIZE_TCL = $(SX_SYN_DIR)/pnr_module_ports.tcl
-export CORE_UTILIZATION       = 6
+export CORE_UTILIZATION       = 25
 endif
