@@ -175,6 +175,7 @@ export SX_MACRO_CHANNEL      = 12
 export SX_MAX_BUFFER_PERCENT := 50
 export PRE_CTS_TCL          := $(SX_SYN_DIR)/pnr_buffer_limit.tcl
 export PRE_GLOBAL_ROUTE_TCL := $(SX_SYN_DIR)/pnr_buffer_limit.tcl
+endif
 
 # Layer sequencer stream part
 # The part holds the sequencer's own logic, so the layer-order ROM, the
