@@ -4,12 +4,12 @@ module sx_np_ram_part
   import sx_pkg::*;
   import sx_np_pkg::*;
 #(
-    // The first slice of each RAM holds lanes 0 to 34 of the Q RAM, 0 to 63
-    // of the sign store and 0 to 42 of the check store. The Q signs of lanes
-    // 35 to 63 come from the second Q RAM slice (lanes 35 to 69), which is
-    // held too. The results of lanes 0 to 41 reach ports, so the check store
-    // keeps only its first slice.
-    localparam int COLUMN_LANES = 70,
+    // The results of lanes 0 to 41 reach ports. They read the first slice
+    // of the check store (lanes 0 to 42), of the sign store (lanes 0 to 63)
+    // and of the Q RAM (lanes 0 to 34). The sign store writes the Q signs of
+    // lanes 0 to 63, which the lanes take from the Q RAM, so the second Q RAM
+    // slice is held up to lane 63, on five of its six macro columns.
+    localparam int COLUMN_LANES = 64,
     localparam int RESULT_LANES = 42
 ) (
     input  logic                                    clk,
