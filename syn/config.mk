@@ -159,3 +159,35 @@ export MACRO_PLACEMENT_TCL = $(SX_SYN_DIR)/pnr_macro_rows.tcl
 export SX_MACRO_COLUMNS    = 5
 export SX_MACRO_CHANNEL    = 12
 endif
+
+# Node-processor Q RAM part
+# The 16 macros of the Q RAM and sign-store slices are placed by hand in two
+# rows of eight, with 12 um channels for the cells at their pins
+# (syn/pnr_macro_rows.tcl). A first attempt held these slices and a check-store
+# slice in one part, whose macro placer spread the 22 macros of two sizes over
+# the die. After global routing it was 151 ps short of hold on the Q RAM
+# write data from the lane registers, with hold repair stalled at the default
+# buffer limit, and the router then stopped (GRT-0183). Hold repair therefore
+# keeps a 30 ps margin, and the buffer limit is raised as in the LLR reader
+# part.
+ifeq ($(SX_PNR_NICKNAME),sx_np_qram_part)
+export HOLD_SLACK_MARGIN     = 30
+export MACRO_PLACEMENT_TCL   = $(SX_SYN_DIR)/pnr_macro_rows.tcl
+export SX_MACRO_COLUMNS      = 8
+export SX_MACRO_CHANNEL      = 12
+export SX_MAX_BUFFER_PERCENT := 50
+export PRE_CTS_TCL          := $(SX_SYN_DIR)/pnr_buffer_limit.tcl
+export PRE_GLOBAL_ROUTE_TCL := $(SX_SYN_DIR)/pnr_buffer_limit.tcl
+endif
+
+# Node-processor check-store part
+# The check-store slice was split from the Q RAM part for the reasons given
+# there. Hold repair keeps the same 30 ps margin and buffer limit, because
+# the first attempt's hold shortfall lay on RAM write data from the lane
+# registers, which this part holds too.
+ifeq ($(SX_PNR_NICKNAME),sx_np_check_part)
+export HOLD_SLACK_MARGIN     = 30
+export SX_MAX_BUFFER_PERCENT := 50
+export PRE_CTS_TCL          := $(SX_SYN_DIR)/pnr_buffer_limit.tcl
+export PRE_GLOBAL_ROUTE_TCL := $(SX_SYN_DIR)/pnr_buffer_limit.tcl
+endif

@@ -1,15 +1,12 @@
-// Node-processor array RAM layout part
+// Node-processor check-store layout part
 
-module sx_np_ram_part
+module sx_np_check_part
   import sx_pkg::*;
   import sx_np_pkg::*;
 #(
     // The results of lanes 0 to 41 reach ports. They read the first slice
-    // of the check store (lanes 0 to 42), of the sign store (lanes 0 to 63)
-    // and of the Q RAM (lanes 0 to 34). The sign store writes the Q signs of
-    // lanes 0 to 63, which the lanes take from the Q RAM, so the second Q RAM
-    // slice is held up to lane 63, on five of its six macro columns.
-    localparam int COLUMN_LANES = 64,
+    // of the check store, which holds lanes 0 to 41 and 12 bits of lane 42.
+    localparam int COLUMN_LANES = 43,
     localparam int RESULT_LANES = 42
 ) (
     input  logic                                    clk,

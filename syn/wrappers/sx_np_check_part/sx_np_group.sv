@@ -1,4 +1,4 @@
-// Node-processor group stand-in of the array RAM layout part
+// Node-processor group stand-in of the check-store layout part
 
 module sx_np_group
   import sx_pkg::*;
@@ -27,7 +27,11 @@ module sx_np_group
     input check_t  stored   [GROUP_LANES],
 
     // Phase 1 update
+    // The Q RAM and sign-store read data is left unread, so that synthesis
+    // removes both
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic    [GROUP_LANES-1:0] sign_old,
+    /* verilator lint_on UNUSEDSIGNAL */
     output q_word_t                   q_word  [GROUP_LANES],
 
     // Phase 2 issue and data
@@ -35,7 +39,9 @@ module sx_np_group
     input  logic      [    INDEX_W-1:0] c_index,
     input  flight_t                     c_slot,
     input  logic                        c_follow,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  q_word_t                     q_ram   [GROUP_LANES],
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic      [GROUP_LANES-1:0] q_sign,
     output post_t                       result  [GROUP_LANES],
     output logic      [GROUP_LANES-1:0] flag,
@@ -51,31 +57,29 @@ module sx_np_group
 
   // Group registers as in sx_np_group. Nothing reads them here, so they are
   // kept by attribute to end the array's paths into the group.
-  (* keep *)logic                                    arrive_valid_q;
-  (* keep *)logic                                    arrive_enable_q;
-  (* keep *)logic                                    arrive_fresh_q;
-  (* keep *)logic                                    arrive_iter0_q;
-  (* keep *)logic                                    arrive_normal_q;
-  (* keep *)logic      [   OFFSET_W-1:0]             arrive_offset_q;
-  (* keep *)logic      [    INDEX_W-1:0]             arrive_index_q;
-  (* keep *)flight_t                                 arrive_slot_q;
-  (* keep *)logic                                    arrive_test_sign_q;
-  (* keep *)logic                                    own_state_q;
-  (* keep *)result_e                                 result_q;
-  (* keep *)logic                                    follow_q;
-  (* keep *)q_source_e                               source_q;
-  (* keep *)logic      [    INDEX_W-1:0]             write_index_q;
-  (* keep *)flight_t                                 write_slot_q;
-  (* keep *)flight_t                                 store_slot_q;
-  (* keep *)flight_t                                 parity_slot_q;
+  (* keep *)logic                     arrive_valid_q;
+  (* keep *)logic                     arrive_enable_q;
+  (* keep *)logic                     arrive_fresh_q;
+  (* keep *)logic                     arrive_iter0_q;
+  (* keep *)logic                     arrive_normal_q;
+  (* keep *)logic      [OFFSET_W-1:0] arrive_offset_q;
+  (* keep *)logic      [ INDEX_W-1:0] arrive_index_q;
+  (* keep *)flight_t                  arrive_slot_q;
+  (* keep *)logic                     arrive_test_sign_q;
+  (* keep *)logic                     own_state_q;
+  (* keep *)result_e                  result_q;
+  (* keep *)logic                     follow_q;
+  (* keep *)q_source_e                source_q;
+  (* keep *)logic      [ INDEX_W-1:0] write_index_q;
+  (* keep *)flight_t                  write_slot_q;
+  (* keep *)flight_t                  store_slot_q;
+  (* keep *)flight_t                  parity_slot_q;
 
   // Lane registers
-  post_t                                   value_q            [GROUP_LANES];
-  logic      [GROUP_LANES-1:0]             hard_q;
-  post_t                                   state_low_q        [GROUP_LANES];
-  logic      [     REST_W-1:0]             state_high_q       [GROUP_LANES];
-  post_t                                   lane_result_q      [GROUP_LANES];
-  logic      [GROUP_LANES-1:0][POST_W-1:0] read_high;
+  post_t                    value_q            [GROUP_LANES];
+  post_t                    state_low_q        [GROUP_LANES];
+  logic      [  REST_W-1:0] state_high_q       [GROUP_LANES];
+  post_t                    lane_result_q      [GROUP_LANES];
 
   // Register the group's inputs as the group does
   always_ff @(posedge clk) begin
@@ -118,13 +122,11 @@ module sx_np_group
     write_slot_q  <= c_slot;
   end
 
-  // Register each lane's column as the Q and hard decision that the lane
-  // writes to the Q RAM, and the check state that it writes to the check
-  // store, from flops of their own
+  // Register each lane's column as the check state that the lane writes to
+  // the check store, from flops of its own
   always_ff @(posedge clk) begin
     for (int i = 0; i < GROUP_LANES; i++) begin
       value_q[i]      <= column[i];
-      hard_q[i]       <= value_q[i][POST_W-1];
       state_low_q[i]  <= value_q[i];
       state_high_q[i] <= state_low_q[i][REST_W-1:0];
     end
@@ -132,30 +134,18 @@ module sx_np_group
 
   always_comb begin
     for (int i = 0; i < GROUP_LANES; i++) begin
-      q_word[i]      = {hard_q[i], value_q[i]};
+      q_word[i]      = '0;
       store_state[i] = check_t'({state_low_q[i], state_high_q[i]});
     end
   end
 
-  // Take the Q sign for the sign store from the Q RAM, as a lane does for a
-  // Q that the RAM holds
-  always_comb begin
-    for (int i = 0; i < GROUP_LANES; i++) begin
-      q_sign[i] = q_ram[i][POST_W-1];
-    end
-  end
+  assign q_sign = '0;
 
-  // Register every RAM read bit on the lane's result, three bits to an
-  // exclusive or, so that each one reaches a port of the part
-  always_comb begin
-    for (int i = 0; i < GROUP_LANES; i++) begin
-      read_high[i] = {sign_old[i], q_ram[i][POST_W], stored[i][$bits(check_t)-1:POST_W]};
-    end
-  end
-
+  // Register every check-store read bit on the lane's result, so that each
+  // one reaches a port of the part
   always_ff @(posedge clk) begin
     for (int i = 0; i < GROUP_LANES; i++) begin
-      lane_result_q[i] <= q_ram[i][POST_W-1:0] ^ stored[i][POST_W-1:0] ^ read_high[i];
+      lane_result_q[i] <= stored[i][POST_W-1:0] ^ POST_W'(stored[i][$bits(check_t)-1:POST_W]);
     end
   end
 
