@@ -159,3 +159,22 @@ export MACRO_PLACEMENT_TCL = $(SX_SYN_DIR)/pnr_macro_rows.tcl
 export SX_MACRO_COLUMNS    = 5
 export SX_MACRO_CHANNEL    = 12
 endif
+
+# Store bit-plane part
+# The die is made larger than the shared setting gives, so that the part's
+# 2,062 port bits take about half of its pin slots, as in the macro group
+# part.
+ifeq ($(SX_PNR_NICKNAME),sx_store_plane_part)
+export CORE_UTILIZATION = 25
+endif
+
+# Shift network bit-plane part
+# The core is made larger and the cells spread thinner than the shared
+# setting gives, before the first run, because the level legs of the network
+# reach up to 272 lanes across the part, so its nets are long and crowd the
+# routing as the row gather of the intake part and the mux trees of the
+# layer-order ROM did.
+ifeq ($(SX_PNR_NICKNAME),sx_shift_plane_part)
+export CORE_UTILIZATION = 25
+export PLACE_DENSITY    = 0.40
+endif
