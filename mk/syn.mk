@@ -4,15 +4,29 @@ SYN_BUILD    := $(BUILD)/syn
 SYN_DIR      := syn
 SYN_UNITS_PY := $(PYTHON) $(SYN_DIR)/units.py
 
-# Unit tops from the shipped file list, or a list given on the command line
-UNITS     ?= $(shell $(SYN_UNITS_PY) units --filelist $(RTL_F))
+# The blocks of plain make synth: the unit tops and the top of each shipped
+# file list. The units that only the lookaside top holds are synthesized and
+# timed inside it, and the summary gives each of them a row of its own.
+SYN_LISTS  := rtl/sx_ldpc_inline.f rtl/sx_ldpc_lookaside.f
+UNITS      ?= $(shell $(SYN_UNITS_PY) units $(addprefix --filelist ,$(SYN_LISTS)))
+SYN_INNER  ?= $(shell $(SYN_UNITS_PY) inner --filelist rtl/sx_ldpc_lookaside.f --besides rtl/sx_ldpc_inline.f)
 PNR_UNIT  ?= sx_rate_recovery
 PNR_CORES ?= $(shell nproc)
 
+# Flattened, the array and both tops need more than the memory cap of a run
+# (SYN_MEMORY_GB), so they are synthesized hierarchically, each unique module
+# once, and their stitched netlists are timed whole. SYN_JOBS units run at a
+# time, the hierarchical ones first because they take longest.
+SYN_HIER_UNITS ?= sx_np_top sx_ldpc_inline sx_ldpc_lookaside
+SYN_JOBS       ?= 2
+syn_order = $(filter $(SYN_HIER_UNITS),$(1)) $(filter-out $(SYN_HIER_UNITS),$(1))
+
 # A unit with interface ports is built through its flat wrapper, and a
-# layout part of syn/wrappers/ can be named as it is
+# layout part of syn/wrappers/ can be named as it is. A unit with a file list
+# of its own in rtl/ is read from that list.
 syn_top = $(if $(wildcard $(SYN_DIR)/wrappers/$(1)_flat.sv),$(1)_flat,$(1))
 syn_wrapper = $(or $(wildcard $(SYN_DIR)/wrappers/$(1)_flat.sv),$(wildcard $(SYN_DIR)/wrappers/$(1).sv))
+syn_filelist = $(if $(wildcard rtl/$(1).f),rtl/$(1).f,$(RTL_F))
 
 .PHONY: synth pnr syn-tools
 
@@ -25,39 +39,42 @@ syn-tools:
 
 # A top named by UNIT is synthesized hierarchically, each unique module once,
 # and timed as one stitched netlist (make synth UNIT=sx_ldpc_inline). Without
-# UNIT, the units run flattened as separate jobs, and make -j2 synth builds
-# two at a time. SYN_BLACKBOX names modules left out of a hierarchical run
-# (make synth UNIT=sx_ldpc_lookaside SYN_BLACKBOX=sx_ldpc_core), and
-# SYN_TIMING_ONLY=1 times the netlist of the last run again without Yosys.
+# UNIT, the units of UNITS run as separate jobs, flattened unless they are
+# named in SYN_HIER_UNITS. SYN_BLACKBOX names modules left out of a run with
+# UNIT (make synth UNIT=sx_ldpc_lookaside SYN_BLACKBOX=sx_ldpc_core), and
+# SYN_TIMING_ONLY=1 times the netlist of the last run with UNIT again without
+# Yosys.
 UNIT ?=
 SYN_BLACKBOX ?=
 SYN_TIMING_ONLY ?=
-HIER_FILELIST = $(if $(wildcard rtl/$(UNIT).f),rtl/$(UNIT).f,$(RTL_F))
 
 ifneq ($(strip $(UNIT)),)
 synth: syn-tools
 	@mkdir -p $(SYN_BUILD)
-	@echo "synth: $(UNIT) hierarchical, sources from $(HIER_FILELIST)"
+	@echo "synth: $(UNIT) hierarchical, sources from $(call syn_filelist,$(UNIT))"
 	@status=0; \
 	$(PYTHON) $(SYN_DIR)/synth.py unit --hier --unit $(UNIT) --top $(call syn_top,$(UNIT)) \
-		--wrapper "$(call syn_wrapper,$(UNIT))" --filelist $(HIER_FILELIST) --flow-home $(FLOW_HOME) \
+		--wrapper "$(call syn_wrapper,$(UNIT))" --filelist $(call syn_filelist,$(UNIT)) --flow-home $(FLOW_HOME) \
 		--yosys $(YOSYS) --build $(SYN_BUILD)/$(UNIT) --blackbox $(SYN_BLACKBOX) $(if $(SYN_TIMING_ONLY),--timing-only) || status=1; \
 	$(PYTHON) $(SYN_DIR)/synth.py summary --build $(SYN_BUILD) --units "$(UNIT)" || status=1; \
 	exit $$status
 else
 synth: syn-tools
 	@mkdir -p $(SYN_BUILD)
-	@echo "synth: units $(UNITS)"
-	@status=0; \
-	$(MAKE) --no-print-directory -k $(addprefix syn-unit-,$(UNITS)) || status=1; \
-	$(PYTHON) $(SYN_DIR)/synth.py summary --build $(SYN_BUILD) --units "$(UNITS)" || status=1; \
+	@echo "synth: units $(UNITS), $(SYN_JOBS) at a time"
+	@$(if $(filter $(SYN_HIER_UNITS),$(UNITS)),echo "synth: hierarchical $(filter $(SYN_HIER_UNITS),$(UNITS))")
+	@status=0; start=$$(date +%s); \
+	$(MAKE) --no-print-directory -j$(SYN_JOBS) -k $(addprefix syn-unit-,$(call syn_order,$(UNITS))) || status=1; \
+	$(PYTHON) $(SYN_DIR)/synth.py summary --build $(SYN_BUILD) --units "$(UNITS)" \
+		--inner-top sx_ldpc_lookaside --inner "$(SYN_INNER)" || status=1; \
+	echo "synth: wall time $$(( ($$(date +%s) - start) / 60 )) min"; \
 	exit $$status
 endif
 
 syn-unit-%:
-	@$(PYTHON) $(SYN_DIR)/synth.py unit --unit $* --top $(call syn_top,$*) \
-		--wrapper "$(call syn_wrapper,$*)" --filelist $(RTL_F) --flow-home $(FLOW_HOME) \
-		--yosys $(YOSYS) --build $(SYN_BUILD)/$*
+	@$(PYTHON) $(SYN_DIR)/synth.py unit $(if $(filter $*,$(SYN_HIER_UNITS)),--hier) --unit $* \
+		--top $(call syn_top,$*) --wrapper "$(call syn_wrapper,$*)" --filelist $(call syn_filelist,$*) \
+		--flow-home $(FLOW_HOME) --yosys $(YOSYS) --build $(SYN_BUILD)/$*
 
 # A layout part, which stands for a unit too large to route here, is a
 # module of its own in syn/wrappers/ named by PNR_UNIT (make pnr

@@ -252,7 +252,7 @@ def synth_unit(args):
     if code != 0:
         reason = "time-out" if code is None else f"exit {code}"
         log = (out / "synth.log").read_text(errors="replace").splitlines()
-        print("\n".join(log[-20:]))
+        print("\n".join(f"synth: {args.unit}: | {line}" for line in log[-20:]))
         print(f"synth: {args.unit}: FAILED (Yosys {reason})")
         return 1
 
@@ -343,7 +343,10 @@ def synth_unit(args):
             usage_lines.append(f"usage_{tool} {usage[0]:.0f} {usage[1]:.0f}")
 
     commit = (out / "COMMIT").read_text().strip() if (out / "COMMIT").exists() else "unknown"
-    lines = [f"unit {args.unit}", f"top {args.top}", f"commit {commit}"]
+    lines = [f"unit {args.unit}", f"top {args.top}", f"commit {commit}",
+             f"run {'hier' if args.hier else 'flat'}"]
+    if args.blackbox:
+        lines.append(f"blackbox {' '.join(args.blackbox)}")
     lines += [f"{field} {result[field]}" for field in FIELDS if field in result]
     lines += usage_lines + instance_lines
     lines += [f"problem {problem}" for problem in problems]
@@ -366,35 +369,61 @@ def print_table(header, rows):
 
 def summary(args):
     build = pathlib.Path(args.build)
-    header = ("unit", "cells", "flops", "macros", "ROM bits", "area um2", "longest ps", "slack ps",
+    header = ("unit", "run", "cells", "flops", "macros", "ROM bits", "area um2", "longest ps", "slack ps",
               "reg slack ps", "macro nets > 8", "yosys s", "yosys MB", "sta s", "sta MB")
     rows = []
     instances = []
+    notes = []
     failed = 0
-    for unit in args.units.split():
+    units = args.units.split()
+    for unit in units:
         path = build / unit / "summary.txt"
         fields = {}
         if path.exists():
             for line in path.read_text().splitlines():
                 key, _, value = line.partition(" ")
                 if key == "instance":
-                    instances.append(value.split())
+                    instances.append([unit] + value.split())
                 fields.setdefault(key, value)
+        if "blackbox" in fields:
+            notes.append(f"synth: {unit} was synthesized with black boxes: {fields['blackbox']}")
         if not path.exists() or "problem" in fields or any(f not in fields for f in FIELDS):
-            rows.append((unit, "FAILED") + ("",) * (len(header) - 2))
+            rows.append((unit, fields.get("run", ""), "FAILED") + ("",) * (len(header) - 3))
             failed += 1
             continue
         yosys = fields.get("usage_yosys", "- -").split()
         sta = fields.get("usage_sta", "- -").split()
-        rows.append((unit, fields["cells"], fields["flops"], fields["macros"], fields["rom_bits"],
-                     f"{float(fields['area_um2']):.0f}", fields["arrival_ps"], fields["slack_ps"],
-                     fields["reg_slack_ps"], fields["wide_macro_nets"], yosys[0], yosys[1], sta[0], sta[1]))
+        rows.append((unit, fields.get("run", "flat"), fields["cells"], fields["flops"], fields["macros"],
+                     fields["rom_bits"], f"{float(fields['area_um2']):.0f}", fields["arrival_ps"],
+                     fields["slack_ps"], fields["reg_slack_ps"], fields["wide_macro_nets"], yosys[0], yosys[1],
+                     sta[0], sta[1]))
+
+    # Give each unit that only a top holds the row of its instance there, with
+    # the endpoints of the instances below it
+    if args.inner_top in units:
+        for unit in args.inner.split():
+            found = [row for row in instances if row[0] == args.inner_top and row[2] == unit]
+            below = [row for row in instances if found and row[0] == args.inner_top
+                     and (row[1] == found[0][1] or row[1].startswith(found[0][1] + "/"))]
+            slacks = [float(row[9]) for row in below if row[9] != "none"]
+            if len(found) != 1 or not slacks:
+                rows.append((unit, f"in {args.inner_top}", "FAILED") + ("",) * (len(header) - 3))
+                notes.append(f"synth: {unit}: {len(found)} instances in {args.inner_top}, "
+                             f"{len(slacks)} of them and their children with timed endpoints")
+                failed += 1
+                continue
+            _, _, _, cells, flops, macros, area, _, _, _ = found[0]
+            rows.append((unit, f"in {args.inner_top}", cells, flops, macros, "-", f"{float(area):.0f}", "-",
+                         f"{min(slacks):.1f}", "-", "-", "-", "-", "-", "-"))
+
     print("synth: summary, ASAP7 slow corner, clock 3000 ps")
     print_table(header, rows)
     if instances:
         print("synth: units inside the hierarchical runs, timed in the stitched netlist")
-        print_table(("instance", "module", "cells", "flops", "macros", "area um2", "endpoints",
+        print_table(("top", "instance", "module", "cells", "flops", "macros", "area um2", "endpoints",
                      "failing", "worst slack ps"), instances)
+    for note in notes:
+        print(note)
     print(f"synth: {len(rows) - failed} units passed, {failed} failed")
     return 1 if failed or not rows else 0
 
@@ -416,6 +445,8 @@ def main():
     table = sub.add_parser("summary")
     table.add_argument("--build", required=True)
     table.add_argument("--units", required=True)
+    table.add_argument("--inner-top", default="")
+    table.add_argument("--inner", default="")
     args = parser.parse_args()
     return synth_unit(args) if args.command == "unit" else summary(args)
 

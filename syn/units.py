@@ -54,19 +54,58 @@ def unit_tops(path, root):
     return tops
 
 
+def list_top(path, root):
+    """Name the module of the last file of a file list."""
+    files = sources(path, root)
+    modules = MODULE.findall((root / files[-1]).read_text()) if files else []
+    if not modules:
+        raise SystemExit(f"units: {path}: no module in its last file")
+    return modules[-1]
+
+
+def inner_units(path, root, besides):
+    """Name the modules of the files a list names itself, other than its top and the files of other lists."""
+    others = set()
+    for other in besides:
+        others.update(sources(other, root))
+    files = [entry for kind, entry in read_list(path, root) if kind == "file" and entry not in others]
+    top = list_top(path, root)
+    found = []
+    for name in files:
+        for module in MODULE.findall((root / name).read_text()):
+            if module != top and module not in found:
+                found.append(module)
+    return found
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("command", choices=["sources", "units"])
-    parser.add_argument("--filelist", required=True)
+    parser.add_argument("command", choices=["sources", "units", "inner"])
+    parser.add_argument("--filelist", required=True, action="append")
+    parser.add_argument("--besides", action="append", default=[])
     parser.add_argument("--root", default=".")
     args = parser.parse_args()
 
     root = pathlib.Path(args.root).resolve()
     if args.command == "units":
-        print(" ".join(unit_tops(args.filelist, root)))
+        # The unit tops of every list, then the top of the list itself
+        found = []
+        for path in args.filelist:
+            for top in unit_tops(path, root) + [list_top(path, root)]:
+                if top not in found:
+                    found.append(top)
+        print(" ".join(found))
+        return 0
+    if args.command == "inner":
+        found = []
+        for path in args.filelist:
+            found += [module for module in inner_units(path, root, args.besides) if module not in found]
+        print(" ".join(found))
         return 0
 
-    names = [str(root / name) for name in sources(args.filelist, root)]
+    names = []
+    for path in args.filelist:
+        names += [str(root / name) for name in sources(path, root) if str(root / name) not in names]
     missing = [name for name in names if not pathlib.Path(name).exists()]
     if missing:
         print(f"units: missing sources: {' '.join(missing)}", file=sys.stderr)
