@@ -16,7 +16,8 @@ PNR_CORES ?= $(shell nproc)
 # Flattened, the array and both tops need more than the memory cap of a run
 # (SYN_MEMORY_GB), so they are synthesized hierarchically, each unique module
 # once, and their stitched netlists are timed whole. SYN_JOBS units run at a
-# time, the hierarchical ones first because they take longest.
+# time, the hierarchical ones first because they take longest. The jobs are
+# started by xargs, because the makefile keeps every sub-make serial.
 SYN_HIER_UNITS ?= sx_np_top sx_ldpc_inline sx_ldpc_lookaside
 SYN_JOBS       ?= 2
 syn_order = $(filter $(SYN_HIER_UNITS),$(1)) $(filter-out $(SYN_HIER_UNITS),$(1))
@@ -64,7 +65,8 @@ synth: syn-tools
 	@echo "synth: units $(UNITS), $(SYN_JOBS) at a time"
 	@$(if $(filter $(SYN_HIER_UNITS),$(UNITS)),echo "synth: hierarchical $(filter $(SYN_HIER_UNITS),$(UNITS))")
 	@status=0; start=$$(date +%s); \
-	$(MAKE) --no-print-directory -j$(SYN_JOBS) -k $(addprefix syn-unit-,$(call syn_order,$(UNITS))) || status=1; \
+	printf '%s\n' $(call syn_order,$(UNITS)) | \
+		xargs -P $(SYN_JOBS) -I '{}' $(MAKE) --no-print-directory syn-unit-'{}' || status=1; \
 	$(PYTHON) $(SYN_DIR)/synth.py summary --build $(SYN_BUILD) --units "$(UNITS)" \
 		--inner-top sx_ldpc_lookaside --inner "$(SYN_INNER)" || status=1; \
 	echo "synth: wall time $$(( ($$(date +%s) - start) / 60 )) min"; \
