@@ -15,12 +15,18 @@ PNR_CORES ?= $(shell nproc)
 
 # Flattened, the array and both tops need more than the memory cap of a run
 # (SYN_MEMORY_GB), so they are synthesized hierarchically, each unique module
-# once, and their stitched netlists are timed whole. SYN_JOBS units run at a
-# time, the hierarchical ones first because they take longest. The jobs are
-# started by xargs, because the makefile keeps every sub-make serial.
+# once, and their stitched netlists are timed whole.
 SYN_HIER_UNITS ?= sx_np_top sx_ldpc_inline sx_ldpc_lookaside
-SYN_JOBS       ?= 2
-syn_order = $(filter $(SYN_HIER_UNITS),$(1)) $(filter-out $(SYN_HIER_UNITS),$(1))
+
+# SYN_JOBS jobs run at a time, the hierarchical units first because they take
+# longest. The units of SYN_ONE_JOB run one after the other in a single job,
+# because OpenSTA takes about 7 GB on each top. xargs starts the jobs, one
+# line each, because the makefile keeps every sub-make serial.
+SYN_JOBS    ?= 2
+SYN_ONE_JOB ?= sx_ldpc_inline sx_ldpc_lookaside
+syn_jobs = "$(addprefix syn-unit-,$(filter $(SYN_ONE_JOB),$(1)))" \
+	$(addprefix syn-unit-,$(filter $(SYN_HIER_UNITS),$(filter-out $(SYN_ONE_JOB),$(1))) \
+	$(filter-out $(SYN_HIER_UNITS) $(SYN_ONE_JOB),$(1)))
 
 # A unit with interface ports is built through its flat wrapper, and a
 # layout part of syn/wrappers/ can be named as it is. A unit with a file list
@@ -65,8 +71,8 @@ synth: syn-tools
 	@echo "synth: units $(UNITS), $(SYN_JOBS) at a time"
 	@$(if $(filter $(SYN_HIER_UNITS),$(UNITS)),echo "synth: hierarchical $(filter $(SYN_HIER_UNITS),$(UNITS))")
 	@status=0; start=$$(date +%s); \
-	printf '%s\n' $(call syn_order,$(UNITS)) | \
-		xargs -P $(SYN_JOBS) -I '{}' $(MAKE) --no-print-directory syn-unit-'{}' || status=1; \
+	printf '%s\n' $(call syn_jobs,$(UNITS)) | \
+		xargs -P $(SYN_JOBS) -L 1 $(MAKE) --no-print-directory -k || status=1; \
 	$(PYTHON) $(SYN_DIR)/synth.py summary --build $(SYN_BUILD) --units "$(UNITS)" \
 		--inner-top sx_ldpc_lookaside --inner "$(SYN_INNER)" || status=1; \
 	echo "synth: wall time $$(( ($$(date +%s) - start) / 60 )) min"; \
