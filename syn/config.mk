@@ -44,19 +44,6 @@ export MACRO_PLACE_HALO = 2 2
 # (DPL-0036).
 export DETAIL_PLACEMENT_ARGS = -max_displacement {200 200}
 
-# Store bank part
-# Global placement runs without its routability and timing modes, because the
-# routability mode inflated the cells by 133 % and diverged, leaving 8,532
-# cells on the macros. The standard cells fill about 2 % of the core, so they
-# need no inflation to spread. The die is made larger than the shared setting
-# gives, because the part's 12,023 ports took 88 % of the pin slots of a die
-# at 35 % utilization.
-ifeq ($(SX_PNR_NICKNAME),sx_store_bank_part)
-export CORE_UTILIZATION       = 25
-export GPL_ROUTABILITY_DRIVEN = 0
-export GPL_TIMING_DRIVEN      = 0
-endif
-
 # LLR intake bit-plane part
 # The core is made larger and the cells spread thinner than the shared
 # setting gives, because the first run at 35 % utilization still had 295
@@ -92,23 +79,10 @@ export SETUP_SLACK_MARGIN = 50
 export TNS_END_PERCENT    = 100
 endif
 
-# Lookaside LLR reader part
-# The read data ports drive the write data of the beat-buffer macros directly.
-# Their minimum input delay of 150 ps against a clock latency of about 370 ps
-# at WC leaves about 1,400 hold endpoints short by up to 213 ps after clock
-# tree synthesis. Closing them takes about 4,700 hold buffers, more than the
-# 20 % of the instances that repair_timing adds by default, so the hook below
-# raises the limit in the clock-tree and global-route repairs.
-ifeq ($(SX_PNR_NICKNAME),sx_intake_dma_part)
-export SX_MAX_BUFFER_PERCENT := 50
-export PRE_CTS_TCL          := $(SX_SYN_DIR)/pnr_buffer_limit.tcl
-export PRE_GLOBAL_ROUTE_TCL := $(SX_SYN_DIR)/pnr_buffer_limit.tcl
-endif
-
 # Lookaside result writer part
 # The result stream ports drive the write data of the beat-buffer macros and
 # the completion slots through the packer, so the buffer limit is raised as in
-# the LLR reader part in case the hold repair is large. The 8 macros of the
+# the whole LLR reader in case the hold repair is large. The 8 macros of the
 # beat buffer are placed by hand in rows of five and three, because the
 # macro placer set them along three edges of the die with their pins toward
 # the edges.
@@ -129,7 +103,7 @@ endif
 # detailed placement in clock tree synthesis found no site for 4 leaf clock
 # buffers (DPL-0036). The die is made larger than the shared setting gives,
 # to leave room around the block. The hold-buffer limit is raised as in the
-# LLR reader part, because the second attempt stopped at it. Hold repair
+# whole LLR reader, because the second attempt stopped at it. Hold repair
 # keeps a 30 ps margin, because the routed third attempt ended 6.6 ps short
 # of hold at BC on the registered read enable and the read-data register
 # into the slot macros, whose clock pins sit about 20 ps later in the tree.
@@ -166,7 +140,11 @@ endif
 # because with the macro placer's placement detailed placement in clock tree
 # synthesis found no site for a clock buffer (DPL-0036). The die is made
 # larger than the shared setting gives, to leave room around the block. The
-# buffer limit is raised as in the LLR reader part.
+# read data ports drive the write data of the macros directly, and an earlier
+# layout of the reader with a smaller job queue needed about 4,700 hold
+# buffers after clock tree synthesis, more than the 20 % of the instances
+# that repair_timing adds by default, so the hook below raises the limit in
+# the clock-tree and global-route repairs.
 ifeq ($(SX_PNR_NICKNAME),sx_intake_dma)
 export CORE_UTILIZATION      = 25
 export MACRO_PLACEMENT_TCL   = $(SX_SYN_DIR)/pnr_macro_rows.tcl
@@ -209,7 +187,7 @@ endif
 # the die. After global routing it was 151 ps short of hold on the Q RAM
 # write data from the lane registers, with hold repair stalled at the default
 # buffer limit, and the router then stopped (GRT-0183). Hold repair therefore
-# keeps a 30 ps margin, and the buffer limit is raised as in the LLR reader
+# keeps a 30 ps margin, and the buffer limit is raised as in the whole LLR reader
 # part.
 ifeq ($(SX_PNR_NICKNAME),sx_np_qram_part)
 export HOLD_SLACK_MARGIN     = 30
