@@ -187,8 +187,8 @@ endif
 # the die. After global routing it was 151 ps short of hold on the Q RAM
 # write data from the lane registers, with hold repair stalled at the default
 # buffer limit, and the router then stopped (GRT-0183). Hold repair therefore
-# keeps a 30 ps margin, and the buffer limit is raised as in the whole LLR reader
-# part.
+# keeps a 30 ps margin, and the buffer limit is raised as in the whole LLR
+# reader.
 ifeq ($(SX_PNR_NICKNAME),sx_np_qram_part)
 export HOLD_SLACK_MARGIN     = 30
 export MACRO_PLACEMENT_TCL   = $(SX_SYN_DIR)/pnr_macro_rows.tcl
