@@ -214,8 +214,15 @@ Working and tested (`make test` unless noted):
 
 Every figure names the make target that measured it. Targets are the
 requirements' figures. "The present RTL" and "the RTL of this README" mean
-the synthesized RTL, which has not changed since 7da1c2f. Since then one
-bound checker has gained an assertion (`a_last_write_after_read` in
+the synthesized RTL of 7da1c2f, in which two pieces of glue logic have since
+been moved, line for line, into modules of their own: the combiner's job
+intake (`sx_harq_intake`) and the core's count of open soft-buffer writes
+(`sx_sb_write_count`), so that layouts can hold them. The move changes the
+module hierarchy and no logic. After it, `make lint`, `make elab`, `make
+test-harq`, `make test-top` and `make test-lookaside-top` were run, with
+every failing case a listed one, and the CI run below. Every other run named
+on an earlier commit ran before the move. Since 7da1c2f one bound checker
+has also gained an assertion (`a_last_write_after_read` in
 `sx_np_array_chk`), so the simulation runs named on earlier commits ran
 without it. `make test` (the CI run below) and `make test-top-long` ran with
 it on 3d31a57: `test-top-long` gives 21 of its 22 runs passing and the listed
@@ -365,6 +372,43 @@ earlier 88.10 % of 7,532. Of the 438 undetected faults of lane 9 of group 5,
 236 lie in the lane and 202 in the shifter slice (`dv/known_issues.txt`
 gives the classes).
 
+Plain `make synth` (outside CI) synthesizes and times every block at the
+slow corner with the 3,000 ps clock: each unit top of the inline file list,
+and both tops whole. The node-processor array and both tops are synthesized
+hierarchically, each unique module once, and OpenSTA times the stitched
+netlist, because Yosys stops with a segmentation fault (exit 139) in its FSM
+extraction on the flattened array and the flattened inline top. The other
+units run flattened. The lookaside units (`sx_front_ring_regs`,
+`sx_front_ring`, `sx_intake_dma`, `sx_out_dma`, `sx_host_arbiter`) get their
+rows from their instances in the stitched lookaside netlist. Two jobs run at
+a time (`SYN_JOBS`), and the two tops run one after the other in one job,
+because OpenSTA takes about 7 GB on each. Plain `make synth` passed on
+f92c328, whose synthesized RTL is that of 7da1c2f, with every one of its 17
+rows meeting the clock, in 87 minutes on the shared 8-core machine. It has
+not been run again since two small pieces of glue logic were moved into
+modules of their own (`sx_harq_intake` in the combiner and
+`sx_sb_write_count` in the core), so that layouts can hold them.
+
+| Block | Run | Cells | Flops | Macros | Area (µm²) | Worst slack (ps) | Register to register (ps) |
+|---|---|---|---|---|---|---|---|
+| sx_job_front | flat | 66,586 | 11,831 | 9 | 11,705 | 376.0 | 1,838.4 |
+| sx_llr_intake | flat | 120,193 | 17,134 | 0 | 15,853 | 513.5 | 1,802.1 |
+| sx_rate_recovery | flat | 165,725 | 13,692 | 64 | 36,846 | 710.2 | 1,687.6 |
+| sx_harq_combiner | flat | 176,076 | 27,553 | 36 | 33,253 | 417.8 | 1,828.2 |
+| sx_llr_store | flat | 95,161 | 9,029 | 252 | 80,793 | 405.2 | 2,341.8 |
+| sx_seq_top | flat | 62,213 | 5,686 | 0 | 7,360 | 177.9 | 2,123.1 |
+| sx_shift_top | flat | 252,272 | 22,576 | 0 | 32,020 | 1,267.7 | 2,384.2 |
+| sx_np_top | hierarchical | 709,747 | 52,274 | 162 | 202,509 | 986.2 | 1,541.1 |
+| sx_crc_output | flat | 64,573 | 8,808 | 4 | 9,522 | 914.5 | 1,956.9 |
+| sx_online_test | flat | 15,201 | 1,491 | 0 | 1,862 | 719.1 | 1,965.5 |
+| sx_ldpc_inline | hierarchical | 1,696,964 | 171,519 | 527 | 428,224 | 514.8 | 799.9 |
+| sx_ldpc_lookaside | hierarchical | 1,814,746 | 185,758 | 551 | 450,475 | 19.9 | 721.2 |
+| sx_front_ring_regs | in the lookaside top | 2,082 | 338 | 0 | 288 | 938.2 | |
+| sx_front_ring | in the lookaside top | 11,607 | 1,916 | 0 | 1,531 | 732.7 | |
+| sx_intake_dma | in the lookaside top | 22,579 | 3,790 | 16 | 7,471 | 793.3 | |
+| sx_out_dma | in the lookaside top | 44,429 | 8,092 | 8 | 8,416 | 779.4 | |
+| sx_host_arbiter | in the lookaside top | 2,765 | 103 | 0 | 245 | 1,423.1 | |
+
 Synthesis estimate at the slow corner before placement, 3,000 ps clock
 (`make synth`, outside CI; details in `doc/implementation.rst`). The full
 core is synthesized hierarchically: each unique module is mapped once (the
@@ -463,73 +507,101 @@ out as black boxes (`make synth UNIT=sx_ldpc_inline SYN_BLACKBOX=...`, the
 list in `doc/implementation.rst`).
 
 Layout (`make pnr`, outside CI, stock OpenROAD flow on ASAP7, WC and BC
-corners, 3,000 ps). A unit of more than about 40,000 cells is laid out
-through its repeated part, a part that holds some of its own sub-modules, or
-a reduced instance through a parameter of the shipped RTL, each described in
-`doc/implementation.rst`. The lookaside parts run with
-`RTL_F=rtl/sx_ldpc_lookaside.f`. Every port delay of `syn/constraint.sdc`,
-maximum and minimum, input and output, is counted from the clock pin of a
-register of the design, so that after clock tree synthesis it carries the
-insertion delay of the design's own tree, as the register on the far side of
-the port would, and a path from a port to a register has exactly its
-1,800 ps. Rows marked "current SDC" ran with it. The store group, result
-writer, gather and row walk runs used the SDC of dc4e149,
-which counted the minimum input delay that way but the maximum input delay
-and the output delays from the ideal clock edge, so their input setup checks
-allowed 1,800 ps plus the insertion delay. Every other row that ran used
-the SDC of 59ba27d, which counted every port delay from the ideal clock
-edge. Those rows have not been laid out again with the current SDC.
+corners, 3,000 ps). Plain `make pnr` lays out every layout listed in
+`syn/pnr_plan.txt`, from one config (`syn/config.mk`, with a commented block
+for each layout that needs its own floorplan) and one SDC
+(`syn/constraint.sdc`), and passes only if every layout passes its check
+and the plan holds every module of every unit. A unit of up to 40,000 cells
+is laid out whole. A larger unit is laid out unit by unit through layouts
+that together hold every one of its modules: a sub-module laid out whole, a
+repeated module laid out once for its copies, a module at a reduced size
+through a parameter or one bit plane of a datapath that only moves and
+selects bits, and the unit's own logic in a part in which its sub-modules
+are register stand-ins or black boxes brought out to ports. Each line of
+the plan names a layout, its file list, its peak memory, the unit it stands
+for and the RTL modules it holds. `make pnr-plan-check` walks each unit's
+instance tree in the RTL and fails on any module that no layout of the unit
+holds, on a line whose layout does not contain a module it names (a
+stand-in or a black box does not count), and on logic in a module above the
+units. The core and both tops hold only connections. The layouts run in
+their own work folders, largest first, as many at a time as `PNR_JOBS`
+allows while their peaks add up to no more than `PNR_MEMORY_GB` (the
+machine's memory less 2 GB), and a failed layout does not stop the others.
+The closing table, which `make pnr-summary` prints again without a run,
+fails a layout that has no work folder or report, or whose copied sources
+or settings differ from the present ones. One layout is laid out alone with
+`make pnr PNR_UNIT=<layout>`. The run times below add up to about 26 hours
+one layout at a time.
 
-| Unit or part | Stands for | Cells | Macros | Area, cells / macros (µm²) | Setup WC / BC (ps) | Hold WC / BC (ps) | Router DRC | Run time, peak memory | Result |
+Every port delay of `syn/constraint.sdc`, maximum and minimum, input and
+output, is counted from the clock pin of a register of the design, so that
+after clock tree synthesis it carries the insertion delay of the design's
+own tree, as the register on the far side of the port would, and a path
+from a port to a register has exactly its 1,800 ps. A path at a port of a
+part is timed against that budget, not against the register it meets in
+the unit, and paths between layouts are not timed by a layout.
+
+Plain `make pnr` has not been run whole. Every row below comes from a
+layout run alone with `make pnr PNR_UNIT=<layout>`, most of them beside
+other layouts on the shared machine. "Current SDC" marks a run with the
+present SDC. The synthesized RTL of every row that names 7da1c2f is that of
+a61e3e9 too. Since then the combiner's job intake and the core's count of
+open soft-buffer writes were moved into modules of their own, and the
+sections of `syn/config.mk` of other layouts were added, so no row ran with
+the present `syn/config.mk` and plain `make pnr` would lay each of them out
+again. Rows that name an older SDC or older RTL have not been laid out
+again with the present ones.
+
+| Unit | Layout | Holds | Cells | Macros | Setup WC / BC (ps) | Hold WC / BC (ps) | Router DRC | Run time, peak memory | Result |
 |---|---|---|---|---|---|---|---|---|---|
-| `sx_online_test` | the whole unit | 14,536 | 0 | 1,850 / 0 | 1,070.2 / 1,450.4 | 95.6 / 45.7 | 0 | 14.9 min, 7.09 GB | passes (current SDC, RTL of 7da1c2f) |
-| `sx_np_lane` | 1 of the 400 lanes of `sx_np_array` | 1,702 | 0 | 209 / 0 | 254.1 / 444.9 | 70.6 / 34.9 | 0 | 5.1 min, 1.61 GB | passes (current SDC, RTL of 7da1c2f) |
-| `sx_np_group_part` | 1 of the 25 groups of `sx_np_array` with its share of the check store | 25,861 | 4 | 3,107 / 6,224 | 52.0 / 348.5 | 73.2 / 33.5 | 0 | 156 min, 13.1 GB | passes (third attempt with `PNR_CORES=6`, no other layout or full-core synthesis beside it; SDC of 59ba27d) |
-| `sx_shift_group_part` | 1 of the 25 groups of `sx_shift_network` | 9,302 | 0 | 1,185 / 0 | 969.3 / 1,349.5 | 149.7 / 70.9 | 0 | 13.4 min, 5.11 GB | passes (current SDC, RTL of 7da1c2f) |
-| `sx_store_bank_part` | 1 of the 2 banks of `sx_llr_store` | 18,997 | 126 | not reached | not reached | not reached | not reached | 50 min and 81 min | stopped twice in detailed placement |
-| `sx_store_group_part` | 1 of the 13 macro groups of a bank of `sx_llr_store`, with its share of the scatter | 8,509 | 10 | 807 / 2,809 | 816.5 / 1,266.1 | 30.1 / 5.7 | 0 | 68.5 min over two runs, 5.75 GB | passes (second attempt, 30 ps hold margin, RTL of 6d023b3; detailed routing resumed once after an out-of-memory kill) |
-| `sx_seq_walk_part` | the layer walk and base-graph ROM of `sx_layer_seq` | 8,610 | 0 | 965 / 0 | 56.7 / 352.9 | 95.3 / 47.6 | 0 | 45.3 min, 6.39 GB | passes (current SDC, RTL of 7da1c2f) |
-| `sx_out_sender_part` | the sender and payload buffer of `sx_crc_output` | 9,564 | 4 | 1,293 / 1,124 | 114.2 / 378.1 | 20.0 / 7.0 | 0 | 45 min, 4.6 GB | passes |
-| `sx_front_deliver_part` | the job delivery and job table of `sx_job_front` | 11,048 | 6 | 1,590 / 1,685 | 1,174.3 / 1,494.6 | 104.2 / 40.6 | 0 | 46.3 min, 6.45 GB | passes (current SDC, RTL of 7da1c2f) |
-| `sx_front_calc_part` | the first three stages of the job calculator of `sx_job_front` | 6,889 | 0 | 1,038 / 0 | 1,219.6 / 1,516.6 | 94.6 / 44.9 | 0 | 16.5 min, 3.15 GB | passes (current SDC, RTL of 7da1c2f) |
-| `sx_llr_intake_part` | `sx_llr_intake` with one of its eight LLR bit planes | 23,071 | 0 | 3,054 / 0 | 412.6 / 517.0 | 91.7 / 42.7 | 0 | 24.8 min, 10.82 GB | passes (current SDC, RTL of 7da1c2f, 25 % utilization) |
-| `sx_raterec_setup` | the job setup of `sx_rate_recovery` | 5,023 | 0 | 758 / 0 | 1,292.4 / 1,582.3 | 55.1 / 26.6 | 0 | 11.7 min, 4.73 GB | passes (current SDC, RTL of 7da1c2f) |
-| `sx_raterec_accum_part` | the accumulation of `sx_rate_recovery` at 4 lanes a word (`WORD_LANES`, 64 in the product) | 17,927 | 8 | 2,149 / 2,247 | 477.3 / 1,194.6 | 46.7 / 19.9 | 0 | 53 min, 7.0 GB | passes (the part at 4 lanes, before 16, RTL before the registered intake-buffer RAM slices) |
-| `sx_raterec_accum_part` | the accumulation at 16 lanes a word, with four of the six mux stages of its rotates | 42,792 | 16 | 5,083 / 4,494 | 166.0 / 1,018.1 | 74.5 / 4.0 | 0 | 125.4 min, 17.04 GB | passes (current SDC, RTL of 7da1c2f, no other layout beside it) |
-| `sx_raterec_walk_part` | the job setup and row walk of `sx_rate_recovery`, with a registered stand-in for the accumulation | 16,669 | 0 | 2,513 / 0 | 69.3 / 952.6 | 55.9 / 24.3 | 0 | 30.6 min, 6.36 GB | passes (RTL of 6d023b3) |
-| `sx_harq_plan_part` | the planner of `sx_harq_combiner` | 14,599 | 0 | 2,248 / 0 | 246.1 / 438.4 | 30.7 / 47.3 | 0 | 51 min, 5.8 GB | passes |
-| `sx_harq_stage_part` | the column staging of `sx_harq_combiner`, one bit plane, with the pass's staging queue | 21,522 | 0 | 2,729 / 0 | 292.4 / 459.1 | 45.1 / 50.9 | 0 | 61 min, 6.7 GB | passes |
-| `sx_harq_ctx_part` | the context table of `sx_harq_combiner`, the lower 128 of its 256 slots | 17,703 | 6 | 2,235 / not recorded | 33.5 / 317.9 | 35.2 / 13.8 | 0 | 50 min, 6.8 GB | passes |
-| `sx_harq_pass_part` | the combine pass of `sx_harq_combiner`, 16 of its 64 LLR lanes | 14,430 | 0 | 1,957 / 0 | 40.6 / 339.0 | 67.2 / 33.9 | 0 | 14.7 min, 5.54 GB | passes (current SDC, RTL of 7da1c2f) |
-| `sx_sb_dma_part` | the whole soft-buffer DMA of `sx_harq_combiner` | 22,281 | 24 | 2,873 / 6,742 | 265.6 / 443.9 | 80.7 / 18.6 | 0 | 170.8 min over two runs, 18.25 GB | passes (fourth attempt, current SDC, 30 ps hold margin, macros placed by hand, RTL of eda011e; detailed routing resumed once after an out-of-memory kill) |
-| `sx_lookaside_front_part` | `sx_front_ring_regs`, `sx_front_ring` and `sx_host_arbiter` of the lookaside top | 13,708 | 0 | 1,921 / 0 | 16.2 / 323.1 | 38.3 / 48.3 | 0 | 35 min, 5.5 GB | passes (second attempt, 30 % utilization, 50 ps repair margin) |
-| `sx_intake_dma_part` | `sx_intake_dma` with a job queue of 8 | 20,345 | 16 | 2,452 / 4,494 | 442.0 / 529.2 | 48.5 / 8.4 | 0 | 61 min, 8.9 GB | passes (second attempt, hold-buffer limit raised to 50 %, RTL before the buffer pointer copies of each macro row) |
-| `sx_out_dma_part` | `sx_out_dma` with 4 queued jobs, completion slots and bursts | 24,849 | 8 | 3,501 / 2,247 | 220.6 / 428.8 | 62.5 / 0.3 | 0 | 108.3 min over two runs (about 23 min of it paused), 9.52 GB | passes (macros placed by hand, RTL of 6d023b3; detailed routing resumed after an out-of-memory kill) |
-| `sx_out_gather` | the gather of `sx_crc_output`, whole | 22,075 | 0 | 3,172 / 0 | 1,427.6 / 1,601.9 | 97.3 / 41.7 | 0 | 129.5 min over two runs, 9.44 GB | passes (RTL of 6d023b3; detailed routing resumed after an out-of-memory kill) |
-| `sx_layer_rom` | the layer-order ROM of `sx_layer_seq`, whole | 24,918 | 0 | 2,563 / 0 | 442.4 / 1,084.9 | 103.6 / 49.1 | 0 | 71.5 min, 11.01 GB | passes (second attempt, current SDC, RTL of 7da1c2f, 25 % utilization) |
+| `sx_job_front` | `sx_front_deliver_part` | the job delivery and its job table | 11,048 | 6 | 1,174.3 / 1,494.6 | 104.2 / 40.6 | 0 | 46.3 min, 6.45 GB | passes (current SDC, RTL of 7da1c2f) |
+| | `sx_front_calc` | the whole job calculator | 12,274 | 0 | 1,186.4 / 1,521.3 | 91.7 / 43.0 | 0 | 24.1 min, 5.20 GB | passes (current SDC, RTL of 7da1c2f) |
+| | `sx_front_queue_part` | the APB registers, the job queue and the dispatch | | | | | | | FRONT_QUEUE |
+| | `sx_front_status_part` | the unit's own logic, registers, dispatch and status table, with stand-ins for the queue, calculator and delivery | | | | | | | FRONT_STATUS |
+| `sx_llr_intake` | `sx_llr_intake_part` | the whole unit at one of its eight LLR bit planes | 23,071 | 0 | 412.6 / 517.0 | 91.7 / 42.7 | 0 | 24.8 min, 10.82 GB | passes (current SDC, RTL of 7da1c2f, 25 % utilization) |
+| `sx_rate_recovery` | `sx_raterec_setup` | the job setup | 5,023 | 0 | 1,292.4 / 1,582.3 | 55.1 / 26.6 | 0 | 11.7 min, 4.73 GB | passes (current SDC, RTL of 7da1c2f) |
+| | `sx_raterec_accum_part` | the accumulation at 16 lanes a word (`WORD_LANES`, 64 in the product), with four of the six mux stages of its rotates | 42,792 | 16 | 166.0 / 1,018.1 | 74.5 / 4.0 | 0 | 125.4 min, 17.04 GB | passes (current SDC, RTL of 7da1c2f) |
+| | `sx_raterec_walk_part` | the whole unit with a registered stand-in for the accumulation | 16,666 | 0 | 226.8 / 1,051.2 | 55.9 / 25.0 | 0 | 42.5 min, 6.55 GB | passes (current SDC, RTL of 7da1c2f) |
+| `sx_harq_combiner` | `sx_harq_plan_part` | the planner and the job intake | | | | | | | HARQ_PLAN |
+| | `sx_harq_stage_part` | the column staging at one of eight bit planes | 21,522 | 0 | 292.4 / 459.1 | 45.1 / 50.9 | 0 | 61 min, 6.7 GB | passed under the SDC of 59ba27d, not laid out again |
+| | `sx_harq_ctx_part` | the context table, the lower 128 of its 256 slots | 17,703 | 6 | 33.5 / 317.9 | 35.2 / 13.8 | 0 | 50 min, 6.8 GB | passed under the SDC of 59ba27d, not laid out again |
+| | `sx_harq_pass_part` | the combine pass, 16 of its 64 LLR lanes | 14,430 | 0 | 40.6 / 339.0 | 67.2 / 33.9 | 0 | 14.7 min, 5.54 GB | passes (current SDC, RTL of 7da1c2f) |
+| | `sx_sb_dma_part` | the whole soft-buffer DMA | 22,281 | 24 | 265.6 / 443.9 | 80.7 / 18.6 | 0 | 170.8 min over two runs, 18.25 GB | passes (current SDC, RTL of eda011e, the present soft-buffer DMA) |
+| `sx_llr_store` | `sx_store_group_part` | 1 of the 13 macro groups of a bank, with its share of the scatter | 8,509 | 10 | 816.5 / 1,266.1 | 30.1 / 5.7 | 0 | 68.5 min over two runs, 5.75 GB | passed under the SDC of dc4e149 on the RTL of 6d023b3, not laid out again |
+| | `sx_store_plane_part` | the whole store, scatter, read select and forward path at one bit plane, with a stand-in for the RAM wrapper | | | | | | | STORE_PLANE |
+| `sx_layer_seq` | `sx_seq_walk_part` | the layer walk and the base-graph ROM | 8,610 | 0 | 56.7 / 352.9 | 95.3 / 47.6 | 0 | 45.3 min, 6.39 GB | passes (current SDC, RTL of 7da1c2f) |
+| | `sx_layer_rom` | the layer-order ROM, whole | 24,918 | 0 | 442.4 / 1,084.9 | 103.6 / 49.1 | 0 | 71.5 min, 11.01 GB | passes (current SDC, RTL of 7da1c2f, 25 % utilization) |
+| | `sx_seq_edges` | the column read stream, whole | 15,653 | 0 | 228.0 / 427.3 | 99.6 / 46.1 | 0 | 48.7 min, 6.36 GB | passes (current SDC, RTL of 7da1c2f) |
+| | `sx_seq_stream_part` | the unit's own logic, its done queue and the read and write issue, with the ROMs, the walk and the column read stream at ports | 10,661 | 0 | 242.7 / 440.4 | 89.3 / 41.7 | 0 | 27.8 min, 4.66 GB | passes (current SDC, RTL of 7da1c2f) |
+| `sx_shift_network` | `sx_shift_group_part` | 1 of the 25 groups of 16 slices | 9,302 | 0 | 969.3 / 1,349.5 | 149.7 / 70.9 | 0 | 13.4 min, 5.11 GB | passes (current SDC, RTL of 7da1c2f) |
+| | `sx_shift_plane_part` | the whole network, repair decode, select registers and all 400 slices, at one of ten bit planes | | | | | | | SHIFT_PLANE |
+| `sx_np_array` | `sx_np_lane` | 1 of the 400 lanes | 1,702 | 0 | 254.1 / 444.9 | 70.6 / 34.9 | 0 | 5.1 min, 1.61 GB | passes (current SDC, RTL of 7da1c2f) |
+| | `sx_np_group_part` | 1 of the 25 groups, with its share of the check store | 25,861 | 4 | 52.0 / 348.5 | 73.2 / 33.5 | 0 | 156 min, 13.1 GB | passed under the SDC of 59ba27d, not laid out again |
+| | `sx_np_ctrl_part` | the array's own control and test logic, with stand-ins for the groups and RAM slices | 16,134 | 0 | 1,077.2 / 1,469.1 | 50.5 / 16.2 | 0 | 42.7 min, 7.13 GB | passes (current SDC, RTL of 7da1c2f) |
+| | `sx_np_qram_part` | a Q RAM slice and a sign-store slice with their enable and address registers | 9,613 | 16 | 817.4 / 1,353.1 | 66.8 / 13.4 | 0 | 45.9 min, 6.45 GB | passes (current SDC, RTL of 7da1c2f, macros placed by hand, 30 ps hold margin) |
+| | `sx_np_check_part` | a check-store slice with its address select | | | | | | | NP_CHECK |
+| `sx_crc_output` | `sx_out_sender_part` | the sender and the payload buffer | 8,725 | 4 | 133.5 / 388.8 | 74.9 / 5.7 | 0 | 38.6 min, 4.64 GB | passes (current SDC, RTL of 7da1c2f) |
+| | `sx_out_gather` | the gather, whole | 22,075 | 0 | 1,427.6 / 1,601.9 | 97.3 / 41.7 | 0 | 129.5 min over two runs, 9.44 GB | passed under the SDC of dc4e149 on the RTL of 6d023b3, not laid out again |
+| | `sx_out_queue_part` | the packer and the send, check, message and done queues | 18,203 | 0 | 680.3 / 1,223.7 | 100.9 / 50.0 | 0 | 59.0 min, 7.18 GB | passes (current SDC, RTL of 7da1c2f) |
+| | `sx_out_check_part` | the unit's own logic, the code-block check, the readout issue and the sender, with the gather, payload buffer, packer and queues at ports | 13,341 | 0 | 39.3 / 329.5 | 57.9 / 28.4 | 0 | 52.3 min, 6.48 GB | passes (current SDC, RTL of 7da1c2f, 25 % utilization) |
+| `sx_online_test` | `sx_online_test` | the whole unit | 14,536 | 0 | 1,070.2 / 1,450.4 | 95.6 / 45.7 | 0 | 14.9 min, 7.09 GB | passes (current SDC, RTL of 7da1c2f) |
+| `sx_sb_write_count` | `sx_sb_write_count` | the core's count of open soft-buffer writes, whole | 76 | 0 | 413.0 / 515.0 | 123.4 / 56.9 | 0 | 26.1 min, 0.93 GB | passes (current SDC, present RTL) |
+| `sx_front_ring_regs`, `sx_front_ring`, `sx_host_arbiter` | `sx_lookaside_front_part` | the three units, whole, connected as in the lookaside top | 13,665 | 0 | 15.4 / 321.9 | 102.4 / 48.5 | 0 | 47.7 min, 5.73 GB | passes (current SDC, RTL of 7da1c2f, 30 % utilization, 50 ps repair margin) |
+| `sx_intake_dma` | `sx_intake_dma` | the whole unit | | | | | | | INTAKE_DMA |
+| `sx_out_dma` | `sx_out_dma_part` | the unit with 4 queued jobs, completion slots and bursts instead of 32, 8 and 8 | 24,849 | 8 | 220.6 / 428.8 | 62.5 / 0.3 | 0 | 108.3 min over two runs, 9.52 GB | passed under the SDC of 59ba27d on the RTL of 6d023b3, not laid out again |
 
-Rows that name no commit ran on 50d1201 or later, the lane, calculator,
-four-lane accumulation, HARQ and lookaside rows on fa0d56a with the
-accumulation's parameter. A row that names a commit ran on its RTL, and a
-row that says "RTL before" marks a part whose RTL has changed since. The RTL of 7da1c2f is
-that of this README, and the soft-buffer DMA of eda011e is that of this
-README. The dispatch lies in no laid-out part.
-Cells "after synthesis" are those of the flow's own synthesis (`make
-pnr-step PNR_UNIT=<part>`), macros included. The area is that of the cells
-themselves, without fill, decap and tap cells, and that of the macros. A
-slack "after global routing" is the worst one in the flow's global-route
-report, on estimated parasitics, of a run that stopped later. Parts with
-macros have a checked floorplan with the macros placed by hand
-(`syn/pnr_macro_rows.tcl`). Three detailed routes beside the other builds
-of the shared machine ran it out of memory. The layer-order ROM and the
-gather have flat
-registered ports and are laid out whole (`make pnr PNR_UNIT=sx_layer_rom`).
-Paths between parts are not timed by a layout.
+Cells are those of the routed design without fill, decap and tap cells.
+Parts with macros in rows have their macros placed by hand
+(`syn/pnr_macro_rows.tcl`). The store bank part (one whole bank on 126
+macros) was stopped twice in detailed placement and is no longer in the
+plan. The whole rate recovery (165,725 cells) is not in the plan; laid out
+whole it stopped in clock tree synthesis, where detailed placement found no
+site for the clock buffers next to its 64 macros (DPL-0036).
 
 Gate-level simulation (`make gls`, outside CI, hierarchical netlists of the
 full core with behavioural models of the two RAM macros): a BG1 and a BG2
 case at Zc 36, two jobs each, decode on the netlist of 50045a3 (1,696,964
-cells, the RTL of this README) through the top-level testbench and match
+cells, the RTL of this README before the two glue modules were split out) through the top-level testbench and match
 the model (`make gls-decode`, 42 s and 28 s on a loaded machine), as they
 did on the netlists of fa0d56a, 9e349be and 1ad0e25. Verilator builds the
 netlist as 13 blocks, each verilated and compiled on its own
@@ -701,31 +773,12 @@ summary:
   RTL passed. In the present RTL the line widens the bit through a
   concatenation. The rest of the RTL was searched only for casts of a one-bit select, and the
   gate-level decode is the check that would find another such difference.
-- Layout (`make pnr`): eight runs pass with the SDC of 59ba27d, four with
-  the SDC of dc4e149, and twelve with the current SDC, whose port delays all
-  carry the clock tree's insertion delay: the online test unit, the
-  node-processor lane, the intake part, the shift group part, the job
-  delivery part, the job calculator part, the rate recovery's job setup,
-  the 16-lane accumulation part, the combine pass part, the layer walk part
-  and the layer-order ROM on the present RTL, and the soft-buffer DMA part at its fourth
-  attempt. The LLR reader and four-lane accumulation parts ran on RTL that
-  has changed since (see the layout table). The parts that ran with
-  the older SDCs have not been laid out again with the current SDC, so
-  their port-path slacks under it are not measured: the runs with the SDC
-  of dc4e149 allowed an input setup path 1,800 ps plus the insertion delay.
-  The node-processor group part
-  passes at its third attempt, run first with no other layout or full-core
-  synthesis beside it. The store bank part was stopped twice in detailed
-  placement (its macros spread over the die). The store is laid out through
-  one macro group with its scatter, which passes at its second attempt with
-  a 30 ps hold margin. The gather of the output unit and the result writer
-  part pass, and so does the row walk part of the rate recovery. The
-  accumulation part at 16 lanes a word passes with 4.0 ps of hold slack at
-  BC. The layer-order ROM passes at its second attempt, at 25 % utilization. At BC the flow warns
-  that three arcs of the fast library are missing from the slow one.
+LAYOUT_BULLET
 - Gate-level simulation (`make gls`): the decode and the reset-from-X
-  check pass on the netlist of 50045a3, whose RTL is the present RTL. The
-  runs are zero-delay and check the netlist at its ports only.
+  check pass on the netlist of 50045a3, whose RTL is the present RTL before
+  the two glue modules were split out. They have not been run on a netlist
+  of the present module hierarchy. The runs are zero-delay and check the
+  netlist at its ports only.
 - Formal (`make formal`): the rate-recovery invariant is proved for listed
   jobs plus simulated exhaustively at small Zc, not proved for every job.
   The saturated sum at every position and the count at every rank hold for
