@@ -312,6 +312,129 @@ the flow up to one of its steps::
 ``synth``. The cell counts "after the flow's synthesis" below are those of
 this step.
 
+Layout plan
+~~~~~~~~~~~
+
+Plain ``make pnr`` lays out every layout of ``syn/pnr_plan.txt`` and judges
+each with ``make pnr-check``. A line of the plan gives the layout (a part of
+``syn/wrappers/`` or an RTL module with flat ports), its file list
+(``inline`` or ``lookaside``), its expected peak memory in GB, the unit it
+stands for, and the RTL modules it holds::
+
+   sx_np_ctrl_part  inline  7.1  sx_np_array  sx_np_array sx_ram_1r1w sx_ram_1rw
+
+A module that only connects others is declared as ``wires <unit> <module>
+<reason>``. The plan check (``syn/pnr_plan.py check``, also ``make
+pnr-plan-check``) reads both file lists with the flow's defines, walks each
+unit's instance tree, and fails on a module of a unit that no layout of that
+unit holds. It also fails on an unknown layout, unit or module, on a module
+that is not below its unit or that the layout does not contain (a stand-in of
+``syn/wrappers/<part>/`` and a module that the part's block of
+``syn/config.mk`` names in ``SYNTH_BLACKBOXES`` do not count), on a
+``wires`` module that holds logic, and on logic in the core or a top, above
+the units. The core and both tops hold only connections. The combiner's job
+intake and the core's count of open soft-buffer writes are modules of their
+own (``sx_harq_intake`` and ``sx_sb_write_count``), so that a layout holds
+them.
+
+The runner starts the layouts largest first, each with ``PNR_CORES`` cores,
+as many at a time as ``PNR_JOBS`` allows (the processors divided by
+``PNR_CORES``) while their peaks add up to no more than ``PNR_MEMORY_GB``
+(the machine's memory less 2 GB). A layout whose peak exceeds the budget runs
+alone. Each layout's output goes to ``build/syn/pnr/<layout>.log``, and a
+failed layout does not stop the others. The summary reruns the check of each
+work folder and prints one table. A layout fails it when its work folder,
+report or a figure is missing, when a line cannot be read, or when its copied
+sources or settings differ from the present ones (STALE), so only a layout
+run on the present sources counts. ``make pnr-summary`` prints the table
+again without a run. ``PNR_PLAN`` names another plan file.
+
+A part that holds a unit's own logic cannot leave a sub-module out of its
+wrapper, because the unit instantiates it. Such a part either replaces the
+sub-module by a register stand-in in ``syn/wrappers/<part>/``, or names it in
+``SYNTH_BLACKBOXES``, and ``syn/pnr_module_ports.tcl`` (the flow's
+``SYNTH_CANONICALIZE_TCL`` hook) turns every instance of it into ports of the
+part: a pin that the instance reads becomes an output, a pin that it drives
+becomes an input, and its clock pin is dropped. A net that runs from port to
+port without touching the part's logic is dropped, with any input that then
+drives nothing, so that the part needs fewer pin slots.
+
+.. list-table:: Layouts of the plan added for the units' own logic and modules
+   :header-rows: 1
+
+   * - Layout
+     - Holds
+     - Leaves out
+   * - ``sx_front_calc``
+     - the whole job calculator, laid out as it is
+     - the rest of ``sx_job_front``
+   * - ``sx_front_queue_part``
+     - the APB registers, the 32-entry job queue and the dispatch, connected
+       as in the unit
+     - the calculator, the job table and the status table, whose signals
+       are ports
+   * - ``sx_front_status_part``
+     - the whole ``sx_job_front`` with flat ports, its own logic, registers,
+       dispatch and status table
+     - the queue, the calculator and the job delivery, replaced by register
+       stand-ins
+   * - ``sx_store_plane_part``
+     - the whole ``sx_llr_store`` (scatter, both banks, read select, forward
+       path, ownership logic and test row return) on the sign plane of the
+       lanes
+     - the RAM macros, replaced by a stand-in of the RAM wrapper that keeps
+       the last written word (the macro groups are laid out by
+       ``sx_store_group_part``), and the other bit planes
+   * - ``sx_seq_edges``
+     - the column read stream, laid out as it is
+     - the rest of ``sx_layer_seq``
+   * - ``sx_seq_stream_part``
+     - ``sx_layer_seq``'s own logic, its done queue, the read issue and the
+       write issue
+     - the two ROMs, the walk and the column read stream, black boxes at
+       ports
+   * - ``sx_shift_plane_part``
+     - the whole ``sx_shift_network`` (repair map decode, per-group select
+       registers and all 400 slices) on one of its ten bit planes
+     - the other nine bit planes
+   * - ``sx_np_ctrl_part``
+     - ``sx_np_array``'s own control and test logic and address selects
+     - the groups and RAM slices, replaced by stand-ins
+   * - ``sx_np_qram_part``
+     - a Q RAM slice and a sign-store slice, each with its registered
+       enables and addresses, on 16 macros placed by hand
+     - the other slices and the groups, replaced by stand-ins
+   * - ``sx_np_check_part``
+     - a check-store slice with its address select
+     - the other slices and the groups, replaced by stand-ins
+   * - ``sx_out_queue_part``
+     - the packer and the send, check, message and done queues at the unit's
+       parameters
+     - the rest of ``sx_crc_output``
+   * - ``sx_out_check_part``
+     - ``sx_crc_output``'s own logic, the code-block check, the readout
+       issue and the sender
+     - the gather, the payload buffer, the packer and the queues, black
+       boxes at ports
+   * - ``sx_harq_plan_part``
+     - the planner and the combiner's job intake (``sx_harq_intake``)
+     - the other modules of the combiner
+   * - ``sx_sb_write_count``
+     - the core's count of open soft-buffer writes, laid out as it is
+     - nothing
+   * - ``sx_intake_dma``
+     - the whole lookaside LLR reader with its 32-entry job queue, through
+       its flat wrapper, with its 16 macros placed by hand
+     - nothing
+
+``sx_intake_dma`` has 21,609 cells after the flow's synthesis, under 40,000,
+so it is laid out whole. The part with a job queue of 8 that stood for it
+before is no longer in the plan, and neither are the calculator part (the
+whole calculator is laid out instead) and the store bank part, which never
+routed. Laid out whole with the macro placer's placement, the reader
+stopped in clock tree synthesis (DPL-0036, no site for a clock load buffer
+next to the macros), so its macros are placed by hand in two rows of eight.
+
 Layout parts
 ~~~~~~~~~~~~
 
@@ -569,7 +692,7 @@ timed in this run.
 The parts of the lookaside glue are not in the inline file list, so their
 layouts take the sources of the lookaside top::
 
-   nice make pnr PNR_UNIT=sx_intake_dma_part RTL_F=rtl/sx_ldpc_lookaside.f
+   nice make pnr PNR_UNIT=sx_intake_dma RTL_F=rtl/sx_ldpc_lookaside.f
 
 The read data of ``sx_intake_dma_part`` and the result stream of
 ``sx_out_dma_part`` reach the write data of their beat-buffer macros from
