@@ -537,7 +537,7 @@ timed in this run.
        select of every level.
      - the wires between groups, the repair map decode and the per-group
        select registers, whose outputs are ports
-   * - ``sx_store_bank_part``
+   * - ``sx_store_bank_part`` (no longer in the plan)
      - ``sx_llr_store`` (2 copies)
      - one ``sx_store_bank`` at the store's depth of 137, 400 lanes on 126
        ``fakeregfile_128x64`` macros
@@ -577,7 +577,7 @@ timed in this run.
        consumers, brought out as packed arrays
      - the registers, the job queue, the calculator, the dispatch and the
        status table
-   * - ``sx_front_calc_part``
+   * - ``sx_front_calc_part`` (no longer in the plan)
      - ``sx_job_front``
      - the first three stages of the job calculator (``sx_front_calc_segment``,
        ``sx_front_calc_split`` and ``sx_front_calc_lift``, with their
@@ -639,7 +639,7 @@ timed in this run.
        ports. The constants that the two DMA engines drive on the channels
        they do not use are tied in the part, as synthesis of the top
        propagates them.
-   * - ``sx_intake_dma_part``
+   * - ``sx_intake_dma_part`` (no longer in the plan)
      - ``sx_intake_dma``
      - ``sx_intake_dma`` with a job queue of 8 entries (``JOB_DEPTH``)
        instead of 32, and its 16 ``fakeregfile_128x64`` macros
@@ -1983,7 +1983,7 @@ parasitics.
      - 13.1 GB
      - passed at the third attempt (two earlier attempts killed in
        detailed routing)
-   * - ``sx_store_bank_part``
+   * - ``sx_store_bank_part`` (no longer in the plan)
      - 18,997 after synthesis
      - 126
      - not reached
@@ -2049,7 +2049,7 @@ parasitics.
      - 35 min
      - 5.5 GB
      - passed
-   * - ``sx_intake_dma_part``
+   * - ``sx_intake_dma_part`` (no longer in the plan)
      - 20,345
      - 16
      - 2,452 and 4,494 of macros
@@ -2082,7 +2082,7 @@ parasitics.
      - 51 min
      - 5.8 GB
      - passed
-   * - ``sx_front_calc_part``
+   * - ``sx_front_calc_part`` (no longer in the plan)
      - 6,889
      - 0
      - 1,038
