@@ -28,7 +28,7 @@ SYNTH_DEFINES = {"SX_ASAP7_MACROS"}
 
 # Settings that make pnr copies beside the sources
 PNR_SETTINGS = ("syn/config.mk", "syn/constraint.sdc", "syn/pnr_buffer_limit.tcl",
-                "syn/pnr_macro_rows.tcl")
+                "syn/pnr_module_ports.tcl", "syn/pnr_macro_rows.tcl")
 
 DESIGN_UNITS = ("module", "interface", "package", "program", "checker", "class")
 HARMLESS_DIRECTIVES = {"timescale", "default_nettype", "resetall"}
