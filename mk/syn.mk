@@ -13,9 +13,10 @@ SYN_INNER  ?= $(shell $(SYN_UNITS_PY) inner --filelist rtl/sx_ldpc_lookaside.f -
 PNR_UNIT  ?= sx_rate_recovery
 PNR_CORES ?= $(shell nproc)
 
-# Flattened, the array and both tops need more than the memory cap of a run
-# (SYN_MEMORY_GB), so they are synthesized hierarchically, each unique module
-# once, and their stitched netlists are timed whole.
+# Synthesize the array and both tops hierarchically, each unique module once,
+# and time their stitched netlists whole. Flattened, Yosys 0.69 crashes on
+# them in its fsm_extract pass, whose recursion on the flattened array
+# overflows the stack (signal 11, with an 8 MB or a 1 GB stack).
 SYN_HIER_UNITS ?= sx_np_top sx_ldpc_inline sx_ldpc_lookaside
 
 # SYN_JOBS jobs run at a time, the hierarchical units first because they take
