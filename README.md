@@ -556,8 +556,8 @@ again with the present ones.
 |---|---|---|---|---|---|---|---|---|---|
 | `sx_job_front` | `sx_front_deliver_part` | the job delivery and its job table | 11,048 | 6 | 1,174.3 / 1,494.6 | 104.2 / 40.6 | 0 | 46.3 min, 6.45 GB | passes (current SDC, RTL of 7da1c2f) |
 | | `sx_front_calc` | the whole job calculator | 12,274 | 0 | 1,186.4 / 1,521.3 | 91.7 / 43.0 | 0 | 24.1 min, 5.20 GB | passes (current SDC, RTL of 7da1c2f) |
-| | `sx_front_queue_part` | the APB registers, the job queue and the dispatch | | | | | | | FRONT_QUEUE |
-| | `sx_front_status_part` | the unit's own logic, registers, dispatch and status table, with stand-ins for the queue, calculator and delivery | | | | | | | FRONT_STATUS |
+| | `sx_front_queue_part` | the APB registers, the job queue and the dispatch | 25,877 after synthesis | 0 | 235.9 / not reached, after global routing | not reached | not reached | 40.8 min, 9.75 GB | stopped by the session's memory guard in detailed routing, not resumed |
+| | `sx_front_status_part` | the unit's own logic, registers, dispatch and status table, with stand-ins for the queue, calculator and delivery | 26,752 after synthesis | 3 | not run | not run | not run | | not laid out (waited for memory all session) |
 | `sx_llr_intake` | `sx_llr_intake_part` | the whole unit at one of its eight LLR bit planes | 23,071 | 0 | 412.6 / 517.0 | 91.7 / 42.7 | 0 | 24.8 min, 10.82 GB | passes (current SDC, RTL of 7da1c2f, 25 % utilization) |
 | `sx_rate_recovery` | `sx_raterec_setup` | the job setup | 5,023 | 0 | 1,292.4 / 1,582.3 | 55.1 / 26.6 | 0 | 11.7 min, 4.73 GB | passes (current SDC, RTL of 7da1c2f) |
 | | `sx_raterec_accum_part` | the accumulation at 16 lanes a word (`WORD_LANES`, 64 in the product), with four of the six mux stages of its rotates | 42,792 | 16 | 166.0 / 1,018.1 | 74.5 / 4.0 | 0 | 125.4 min, 17.04 GB | passes (current SDC, RTL of 7da1c2f) |
@@ -568,7 +568,7 @@ again with the present ones.
 | | `sx_harq_pass_part` | the combine pass, 16 of its 64 LLR lanes | 14,430 | 0 | 40.6 / 339.0 | 67.2 / 33.9 | 0 | 14.7 min, 5.54 GB | passes (current SDC, RTL of 7da1c2f) |
 | | `sx_sb_dma_part` | the whole soft-buffer DMA | 22,281 | 24 | 265.6 / 443.9 | 80.7 / 18.6 | 0 | 170.8 min over two runs, 18.25 GB | passes (current SDC, RTL of eda011e, the present soft-buffer DMA) |
 | `sx_llr_store` | `sx_store_group_part` | 1 of the 13 macro groups of a bank, with its share of the scatter | 8,509 | 10 | 816.5 / 1,266.1 | 30.1 / 5.7 | 0 | 68.5 min over two runs, 5.75 GB | passed under the SDC of dc4e149 on the RTL of 6d023b3, not laid out again |
-| | `sx_store_plane_part` | the whole store, scatter, read select and forward path at one bit plane, with a stand-in for the RAM wrapper | | | | | | | STORE_PLANE |
+| | `sx_store_plane_part` | the whole store, scatter, read select and forward path at one bit plane, with a stand-in for the RAM wrapper | 15,899 | 0 | 327.1 / 478.1 | 76.0 / 32.8 | 0 | 61.8 min for the resumed run, 7.78 GB | routed and timed, but fails make pnr-check: the first run left an empty time log (current SDC, RTL of 7da1c2f) |
 | `sx_layer_seq` | `sx_seq_walk_part` | the layer walk and the base-graph ROM | 8,610 | 0 | 56.7 / 352.9 | 95.3 / 47.6 | 0 | 45.3 min, 6.39 GB | passes (current SDC, RTL of 7da1c2f) |
 | | `sx_layer_rom` | the layer-order ROM, whole | 24,918 | 0 | 442.4 / 1,084.9 | 103.6 / 49.1 | 0 | 71.5 min, 11.01 GB | passes (current SDC, RTL of 7da1c2f, 25 % utilization) |
 | | `sx_seq_edges` | the column read stream, whole | 15,653 | 0 | 228.0 / 427.3 | 99.6 / 46.1 | 0 | 48.7 min, 6.36 GB | passes (current SDC, RTL of 7da1c2f) |
@@ -579,7 +579,7 @@ again with the present ones.
 | | `sx_np_group_part` | 1 of the 25 groups, with its share of the check store | 25,861 | 4 | 52.0 / 348.5 | 73.2 / 33.5 | 0 | 156 min, 13.1 GB | passed under the SDC of 59ba27d, not laid out again |
 | | `sx_np_ctrl_part` | the array's own control and test logic, with stand-ins for the groups and RAM slices | 16,134 | 0 | 1,077.2 / 1,469.1 | 50.5 / 16.2 | 0 | 42.7 min, 7.13 GB | passes (current SDC, RTL of 7da1c2f) |
 | | `sx_np_qram_part` | a Q RAM slice and a sign-store slice with their enable and address registers | 9,613 | 16 | 817.4 / 1,353.1 | 66.8 / 13.4 | 0 | 45.9 min, 6.45 GB | passes (current SDC, RTL of 7da1c2f, macros placed by hand, 30 ps hold margin) |
-| | `sx_np_check_part` | a check-store slice with its address select | | | | | | | NP_CHECK |
+| | `sx_np_check_part` | a check-store slice with its address select | 8,725 after synthesis | 6 | not reached | not reached | not reached | | fails: OpenSTA stops with signal 11 in the floorplan's timing setup, twice |
 | `sx_crc_output` | `sx_out_sender_part` | the sender and the payload buffer | 8,725 | 4 | 133.5 / 388.8 | 74.9 / 5.7 | 0 | 38.6 min, 4.64 GB | passes (current SDC, RTL of 7da1c2f) |
 | | `sx_out_gather` | the gather, whole | 22,075 | 0 | 1,427.6 / 1,601.9 | 97.3 / 41.7 | 0 | 129.5 min over two runs, 9.44 GB | passed under the SDC of dc4e149 on the RTL of 6d023b3, not laid out again |
 | | `sx_out_queue_part` | the packer and the send, check, message and done queues | 18,203 | 0 | 680.3 / 1,223.7 | 100.9 / 50.0 | 0 | 59.0 min, 7.18 GB | passes (current SDC, RTL of 7da1c2f) |
@@ -587,7 +587,7 @@ again with the present ones.
 | `sx_online_test` | `sx_online_test` | the whole unit | 14,536 | 0 | 1,070.2 / 1,450.4 | 95.6 / 45.7 | 0 | 14.9 min, 7.09 GB | passes (current SDC, RTL of 7da1c2f) |
 | `sx_sb_write_count` | `sx_sb_write_count` | the core's count of open soft-buffer writes, whole | 76 | 0 | 413.0 / 515.0 | 123.4 / 56.9 | 0 | 26.1 min, 0.93 GB | passes (current SDC, present RTL) |
 | `sx_front_ring_regs`, `sx_front_ring`, `sx_host_arbiter` | `sx_lookaside_front_part` | the three units, whole, connected as in the lookaside top | 13,665 | 0 | 15.4 / 321.9 | 102.4 / 48.5 | 0 | 47.7 min, 5.73 GB | passes (current SDC, RTL of 7da1c2f, 30 % utilization, 50 ps repair margin) |
-| `sx_intake_dma` | `sx_intake_dma` | the whole unit | | | | | | | INTAKE_DMA |
+| `sx_intake_dma` | `sx_intake_dma` | the whole unit | 21,609 after synthesis | 16 | not reached | not reached | not reached | 30.1 min, 13.05 GB | first attempt stopped in clock tree synthesis (DPL-0036); second, with macros placed by hand, stopped by the session's memory guard in detailed routing, not resumed |
 | `sx_out_dma` | `sx_out_dma_part` | the unit with 4 queued jobs, completion slots and bursts instead of 32, 8 and 8 | 24,849 | 8 | 220.6 / 428.8 | 62.5 / 0.3 | 0 | 108.3 min over two runs, 9.52 GB | passed under the SDC of 59ba27d on the RTL of 6d023b3, not laid out again |
 
 Cells are those of the routed design without fill, decap and tap cells.
@@ -773,7 +773,25 @@ summary:
   RTL passed. In the present RTL the line widens the bit through a
   concatenation. The rest of the RTL was searched only for casts of a one-bit select, and the
   gate-level decode is the check that would find another such difference.
-LAYOUT_BULLET
+- Layout (`make pnr`): plain `make pnr` has not been run whole, so it is
+  not shown to pass. `make pnr-plan-check` passes, so every module of every
+  unit is held by a layout of the plan. Of the layouts of the plan, those
+  marked "passes" in the layout table pass `make pnr-check` when run alone,
+  none of them with the present `syn/config.mk`. Six passed only under an
+  older SDC or on older RTL and have not been laid out again (the HARQ
+  staging and context parts, the node-processor group part, the result
+  writer part, the store group part and the gather). Not passed: the
+  node-processor check-store part (OpenSTA stops with signal 11 in the
+  floorplan), the job queue part and the whole LLR reader (both stopped by
+  the session's memory guard in detailed routing), the job status part (not
+  run), and the store bit-plane part, which routes and meets timing but
+  fails its check on the empty time log of its first run. LAYOUT_PENDING The
+  whole rate recovery is laid out unit by unit; laid out whole it stopped in
+  clock tree synthesis (DPL-0036). Each is listed in `dv/known_issues.txt`.
+  The lookaside front part passes with 15.4 ps of setup slack at WC, and the
+  output check part with 39.3 ps, both on port-to-port paths timed against
+  the 600 ps pass-through budget. At BC the flow warns that three arcs of the
+  fast library are missing from the slow one.
 - Gate-level simulation (`make gls`): the decode and the reset-from-X
   check pass on the netlist of 50045a3, whose RTL is the present RTL before
   the two glue modules were split out. They have not been run on a netlist
