@@ -621,8 +621,8 @@ Coverage and proofs (in CI):
 
 | Quantity | Measured | Target | Make target |
 |---|---|---|---|
-| lines of the shipped RTL | 98.9 % (5,403 of 5,464) | 90 % | `make coverage` |
-| branches of the shipped RTL | 98.4 % (19,866 of 20,187) | 90 % | `make coverage` |
+| lines of the shipped RTL | 98.9 % (5,402 of 5,463) | 90 % | `make coverage` |
+| branches of the shipped RTL | 98.4 % (19,864 of 20,185) | 90 % | `make coverage` |
 | cover points of the test plan hit | 67 of 67 | every point | `make coverage` |
 | proofs | 21 of 21 pass: 6 unbounded (k-induction), 4 FIFO depths (PDR), 11 bounded (the shifter at 7 cycles, the output order at 11, the epoch commit at 16, the rate-recovery count at 29 and 36 for two listed jobs with free handshakes, the rate-recovery sums and counts at 28 to 37 for five listed jobs and the count at 57 for a sixth, every offer taken at once); rate recovery outside the listed jobs is simulated, not proved | every property of the test plan | `make formal`, 822 s in the CI run below, on six cores beside a second CI run; 600 s with two proofs at a time on a machine at a load average of about 28 |
 | mutants | 30 rows: 26 killed, 2 proved equivalent (rows 19 and 30), 2 waived (rows 28 and 31) | 30, at most two waivers | `make test` (`test-mutants`) |
@@ -677,16 +677,18 @@ available, and builds the inline top-level testbench once for `test-top` and
 `make test-slow` (empty, so every target runs in CI). Every Verilator build
 compiles through ccache with its cache in `build/ccache`, so the mutant
 copies reuse the objects of the source tree: a cold `make test-np test-store`
-took 42.8 s and a warm one 21.9 s. `.ci/run` on a clean clone of 3d31a57,
-whose tree is that of this README apart from the CI figures, with an empty
-HOME, took 58.2 minutes on six of the eight cores of this machine
-(`taskset -c 2-7`; `make -j3 lint elab test` 2,654 s, `make coverage` 15 s,
-`make formal` 822 s), with a second CI run on the other two cores, and
-passed: 1,107 lines pass, the 21 failing lines are all listed known
-issues, 30 mutant rows give 26 killed, 2 proved and 2 waived, coverage is
-98.9 % of lines and 98.4 % of branches with 67 of 67 cover points, and 21
-of 21 proofs pass. The second run, on a clean clone of 5682bef (the same
-tree with these CI figures) under `taskset -c 0,1` with `TEST_JOBS=2` and an
+took 42.8 s and a warm one 21.9 s. `.ci/run` on a clean clone of 5f7c57e,
+whose code is that of this README (later commits change documents, the
+layout plan and the layout settings only), with an empty HOME, took 49.5
+minutes on six of the eight cores of this machine (`taskset -c 2-7`, with
+layouts running beside it; `make -j3 lint elab test` 2,281 s, `make
+coverage` 12 s, `make formal` 677 s), and passed: 1,107 lines pass, the 21
+failing lines are all listed known issues, 30 mutant rows give 26 killed,
+2 proved and 2 waived, coverage is 98.9 % of lines and 98.4 % of branches
+with 67 of 67 cover points, and 21 of 21 proofs pass. An earlier run, on
+3d31a57, took 58.2 minutes beside a second CI run on the other two cores.
+That second run, on a clean clone of 5682bef (the tree of 3d31a57 with its
+CI figures) under `taskset -c 0,1` with `TEST_JOBS=2` and an
 empty HOME, passed with the same results in 104.4 minutes (`make -j3 lint
 elab test` 5,540 s, `make coverage` 14 s, `make formal` 700 s), within the
 120-minute limit of CI but with only 15.6 minutes to spare. `make
