@@ -111,11 +111,32 @@ Synthesis
 
 Run::
 
-   make -j2 synth
+   make synth
    make synth UNITS="sx_rate_recovery sx_llr_intake"
+   make synth UNIT=sx_ldpc_inline
 
-Each unit runs as its own make job, so ``-j2`` builds two units at a time.
-For every unit, Yosys reads the whole file list with ``read_slang`` and
+Plain ``make synth`` synthesizes and times every block of both shipped tops:
+the unit tops of ``rtl/sx_ldpc_inline.f``, the inline top ``sx_ldpc_inline``
+and the lookaside top ``sx_ldpc_lookaside``. The units that only the
+lookaside top holds (``sx_front_ring_regs``, ``sx_front_ring``,
+``sx_intake_dma``, ``sx_out_dma`` and ``sx_host_arbiter``) are synthesized and
+timed inside it. Each of them gets a row of the summary from its instance in
+the stitched netlist, with the worst slack of the endpoints in that instance
+and below it, and a missing instance or one with no timed endpoint fails the
+row. ``UNITS`` names a subset of the blocks.
+
+The array wrapper ``sx_np_top`` and both tops are synthesized hierarchically
+(``SYN_HIER_UNITS``), and the other units are flattened. Flattened, Yosys
+0.69 stops on the array and on the inline top with a segmentation fault
+(exit 139) in its ``fsm_extract`` pass, whose recursion on the flattened
+node-processor array overflows the stack, even one of 1 GB. ``SYN_JOBS`` jobs
+run at a time (2 by default), the hierarchical units first. The two tops run
+one after the other in a single job (``SYN_ONE_JOB``), because OpenSTA takes
+about 7 GB on each of them, while no flattened unit needs more than 1.3 GB.
+On a shared machine, give such a run about 10 GB. The summary at the end has
+a row for every block and fails if any row failed.
+
+For a flattened unit, Yosys reads the whole file list with ``read_slang`` and
 ``-D SX_ASAP7_MACROS`` and flattens the design. It then runs the coarse steps
 of its ``synth`` script without the ``check`` and ``share`` passes, because
 these did not finish within 20 minutes on the full core and on the
@@ -127,15 +148,14 @@ corner, without wires. ``rst_n`` is left out of this estimate only, because
 the reset is not buffered before placement.
 
 Each Yosys and OpenSTA run is limited to ``SYN_TIME_LIMIT_H`` hours (1 by
-default) and to ``SYN_MEMORY_GB`` of memory (10 by default). The full core
-needs more of both, and on a shared machine it should run alone::
-
-   make synth UNITS=sx_ldpc_inline SYN_MEMORY_GB=12 SYN_TIME_LIMIT_H=2
+default) and to ``SYN_MEMORY_GB`` of address space (10 by default). Under a
+load of about 15 on the shared machine, Yosys took 38 and 39 minutes on the
+two tops, within the limit.
 
 Full core
 ~~~~~~~~~
 
-The full core is synthesized hierarchically::
+A single top can also be synthesized hierarchically on its own::
 
    make synth UNIT=sx_ldpc_inline
    make synth UNIT=sx_ldpc_lookaside
