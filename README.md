@@ -556,8 +556,8 @@ again with the present ones.
 |---|---|---|---|---|---|---|---|---|---|
 | `sx_job_front` | `sx_front_deliver_part` | the job delivery and its job table | 11,048 | 6 | 1,174.3 / 1,494.6 | 104.2 / 40.6 | 0 | 46.3 min, 6.45 GB | passes (current SDC, RTL of 7da1c2f) |
 | | `sx_front_calc` | the whole job calculator | 12,274 | 0 | 1,186.4 / 1,521.3 | 91.7 / 43.0 | 0 | 24.1 min, 5.20 GB | passes (current SDC, RTL of 7da1c2f) |
-| | `sx_front_queue_part` | the APB registers, the job queue and the dispatch | 25,877 after synthesis | 0 | 235.9 / not reached, after global routing | not reached | not reached | 40.8 min, 9.75 GB | stopped by the session's memory guard in detailed routing, not resumed |
-| | `sx_front_status_part` | the unit's own logic, registers, dispatch and status table, with stand-ins for the queue, calculator and delivery | 26,752 after synthesis | 3 | not run | not run | not run | | not laid out (waited for memory all session) |
+| | `sx_front_queue_part` | the APB registers, the job queue and the dispatch | 25,877 after synthesis | 0 | 235.9 / not reached, after global routing | not reached | not reached | 40.8 min, 9.75 GB | killed in detailed routing when the shared machine ran short of memory, not resumed |
+| | `sx_front_status_part` | the unit's own logic, registers, dispatch and status table, with stand-ins for the queue, calculator and delivery | 26,752 after synthesis | 3 | not run | not run | not run | | not laid out |
 | `sx_llr_intake` | `sx_llr_intake_part` | the whole unit at one of its eight LLR bit planes | 23,071 | 0 | 412.6 / 517.0 | 91.7 / 42.7 | 0 | 24.8 min, 10.82 GB | passes (current SDC, RTL of 7da1c2f, 25 % utilization) |
 | `sx_rate_recovery` | `sx_raterec_setup` | the job setup | 5,023 | 0 | 1,292.4 / 1,582.3 | 55.1 / 26.6 | 0 | 11.7 min, 4.73 GB | passes (current SDC, RTL of 7da1c2f) |
 | | `sx_raterec_accum_part` | the accumulation at 16 lanes a word (`WORD_LANES`, 64 in the product), with four of the six mux stages of its rotates | 42,792 | 16 | 166.0 / 1,018.1 | 74.5 / 4.0 | 0 | 125.4 min, 17.04 GB | passes (current SDC, RTL of 7da1c2f) |
@@ -587,7 +587,7 @@ again with the present ones.
 | `sx_online_test` | `sx_online_test` | the whole unit | 14,536 | 0 | 1,070.2 / 1,450.4 | 95.6 / 45.7 | 0 | 14.9 min, 7.09 GB | passes (current SDC, RTL of 7da1c2f) |
 | `sx_sb_write_count` | `sx_sb_write_count` | the core's count of open soft-buffer writes, whole | 76 | 0 | 413.0 / 515.0 | 123.4 / 56.9 | 0 | 26.1 min, 0.93 GB | passes (current SDC, present RTL) |
 | `sx_front_ring_regs`, `sx_front_ring`, `sx_host_arbiter` | `sx_lookaside_front_part` | the three units, whole, connected as in the lookaside top | 13,665 | 0 | 15.4 / 321.9 | 102.4 / 48.5 | 0 | 47.7 min, 5.73 GB | passes (current SDC, RTL of 7da1c2f, 30 % utilization, 50 ps repair margin) |
-| `sx_intake_dma` | `sx_intake_dma` | the whole unit | 21,609 after synthesis | 16 | not reached | not reached | not reached | 30.1 min, 13.05 GB | first attempt stopped in clock tree synthesis (DPL-0036); second, with macros placed by hand, stopped by the session's memory guard in detailed routing, not resumed |
+| `sx_intake_dma` | `sx_intake_dma` | the whole unit | 21,609 after synthesis | 16 | not reached | not reached | not reached | 30.1 min, 13.05 GB | first attempt stopped in clock tree synthesis (DPL-0036); second, with macros placed by hand, killed in detailed routing when the shared machine ran short of memory, not resumed |
 | `sx_out_dma` | `sx_out_dma_part` | the unit with 4 queued jobs, completion slots and bursts instead of 32, 8 and 8 | 24,849 | 8 | 220.6 / 428.8 | 62.5 / 0.3 | 0 | 108.3 min over two runs, 9.52 GB | passed under the SDC of 59ba27d on the RTL of 6d023b3, not laid out again |
 
 Cells are those of the routed design without fill, decap and tap cells.
@@ -784,8 +784,8 @@ summary:
   staging and context parts, the node-processor group part, the result
   writer part, the store group part and the gather). Not passed: the
   node-processor check-store part (OpenSTA stops with signal 11 in the
-  floorplan), the job queue part and the whole LLR reader (both stopped by
-  the session's memory guard in detailed routing), the job status part (not
+  floorplan), the job queue part and the whole LLR reader (both killed in
+  detailed routing when the shared machine ran short of memory), the job status part (not
   run), and the store bit-plane part, which routes and meets timing but
   fails its check on the empty time log of its first run. LAYOUT_PENDING The
   whole rate recovery is laid out unit by unit; laid out whole it stopped in
