@@ -562,7 +562,7 @@ again with the present ones.
 | `sx_rate_recovery` | `sx_raterec_setup` | the job setup | 5,023 | 0 | 1,292.4 / 1,582.3 | 55.1 / 26.6 | 0 | 11.7 min, 4.73 GB | passes (current SDC, RTL of 7da1c2f) |
 | | `sx_raterec_accum_part` | the accumulation at 16 lanes a word (`WORD_LANES`, 64 in the product), with four of the six mux stages of its rotates | 42,792 | 16 | 166.0 / 1,018.1 | 74.5 / 4.0 | 0 | 125.4 min, 17.04 GB | passes (current SDC, RTL of 7da1c2f) |
 | | `sx_raterec_walk_part` | the whole unit with a registered stand-in for the accumulation | 16,666 | 0 | 226.8 / 1,051.2 | 55.9 / 25.0 | 0 | 42.5 min, 6.55 GB | passes (current SDC, RTL of 7da1c2f) |
-| `sx_harq_combiner` | `sx_harq_plan_part` | the planner and the job intake | | | | | | | HARQ_PLAN |
+| `sx_harq_combiner` | `sx_harq_plan_part` | the planner and the job intake | 14,694 | 0 | 278.5 / 449.1 | 99.0 / 46.5 | 0 | 69.4 min, 5.90 GB | passes (current SDC, present RTL) |
 | | `sx_harq_stage_part` | the column staging at one of eight bit planes | 21,522 | 0 | 292.4 / 459.1 | 45.1 / 50.9 | 0 | 61 min, 6.7 GB | passed under the SDC of 59ba27d, not laid out again |
 | | `sx_harq_ctx_part` | the context table, the lower 128 of its 256 slots | 17,703 | 6 | 33.5 / 317.9 | 35.2 / 13.8 | 0 | 50 min, 6.8 GB | passed under the SDC of 59ba27d, not laid out again |
 | | `sx_harq_pass_part` | the combine pass, 16 of its 64 LLR lanes | 14,430 | 0 | 40.6 / 339.0 | 67.2 / 33.9 | 0 | 14.7 min, 5.54 GB | passes (current SDC, RTL of 7da1c2f) |
