@@ -530,7 +530,7 @@ machine's memory less 2 GB), and a failed layout does not stop the others.
 The closing table, which `make pnr-summary` prints again without a run,
 fails a layout that has no work folder or report, or whose copied sources
 or settings differ from the present ones. One layout is laid out alone with
-`make pnr PNR_UNIT=<layout>`. The run times below add up to about 26 hours
+`make pnr PNR_UNIT=<layout>`. The run times below add up to about 30 hours
 one layout at a time.
 
 Every port delay of `syn/constraint.sdc`, maximum and minimum, input and
