@@ -574,7 +574,7 @@ again with the present ones.
 | | `sx_seq_edges` | the column read stream, whole | 15,653 | 0 | 228.0 / 427.3 | 99.6 / 46.1 | 0 | 48.7 min, 6.36 GB | passes (current SDC, RTL of 7da1c2f) |
 | | `sx_seq_stream_part` | the unit's own logic, its done queue and the read and write issue, with the ROMs, the walk and the column read stream at ports | 10,661 | 0 | 242.7 / 440.4 | 89.3 / 41.7 | 0 | 27.8 min, 4.66 GB | passes (current SDC, RTL of 7da1c2f) |
 | `sx_shift_network` | `sx_shift_group_part` | 1 of the 25 groups of 16 slices | 9,302 | 0 | 969.3 / 1,349.5 | 149.7 / 70.9 | 0 | 13.4 min, 5.11 GB | passes (current SDC, RTL of 7da1c2f) |
-| | `sx_shift_plane_part` | the whole network, repair decode, select registers and all 400 slices, at one of ten bit planes | | | | | | | SHIFT_PLANE |
+| | `sx_shift_plane_part` | the whole network, repair decode, select registers and all 400 slices, at one of ten bit planes | 36,767 after synthesis | 0 | 948.4 at WC after global routing | 22.9 after global routing | not reached | 12.5 min of detailed routing, 10.06 GB | killed in detailed routing when the shared machine ran short of memory, with 0 violations at 20 % of the first iteration, not resumed |
 | `sx_np_array` | `sx_np_lane` | 1 of the 400 lanes | 1,702 | 0 | 254.1 / 444.9 | 70.6 / 34.9 | 0 | 5.1 min, 1.61 GB | passes (current SDC, RTL of 7da1c2f) |
 | | `sx_np_group_part` | 1 of the 25 groups, with its share of the check store | 25,861 | 4 | 52.0 / 348.5 | 73.2 / 33.5 | 0 | 156 min, 13.1 GB | passed under the SDC of 59ba27d, not laid out again |
 | | `sx_np_ctrl_part` | the array's own control and test logic, with stand-ins for the groups and RAM slices | 16,134 | 0 | 1,077.2 / 1,469.1 | 50.5 / 16.2 | 0 | 42.7 min, 7.13 GB | passes (current SDC, RTL of 7da1c2f) |
@@ -787,7 +787,9 @@ summary:
   floorplan), the job queue part and the whole LLR reader (both killed in
   detailed routing when the shared machine ran short of memory), the job status part (not
   run), and the store bit-plane part, which routes and meets timing but
-  fails its check on the empty time log of its first run. LAYOUT_PENDING The
+  fails its check on the empty time log of its first run. The shift network's bit-plane part met
+  setup and hold after global routing and was killed the same way in
+  detailed routing. The
   whole rate recovery is laid out unit by unit; laid out whole it stopped in
   clock tree synthesis (DPL-0036). Each is listed in `dv/known_issues.txt`.
   The lookaside front part passes with 15.4 ps of setup slack at WC, and the
