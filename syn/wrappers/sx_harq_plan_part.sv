@@ -11,8 +11,11 @@ module sx_harq_plan_part
     input  logic                                    clk,
     input  logic                                    rst_n,
     // Job and its context at start
-    input  logic                                    in_valid,
-    output logic                                    in_ready,
+    input  logic                                    job_valid,
+    output logic                                    job_ready,
+    input  logic                                    job_decode,
+    input  logic                                    snap_valid,
+    output logic                                    snap_ready,
     input  job_t                                    in_job,
     input  epoch_t                                  in_epoch,
     input  ctx_snap_t                               in_snap,
@@ -46,9 +49,24 @@ module sx_harq_plan_part
     input  logic      [    PLAN_W-1:0]              free_index
 );
 
+  logic        in_valid;
+  logic        in_ready;
   walk_plan_t  walk_plan_entry [PLANS];
   pass_plan_t  pass_plan_entry [PLANS];
   stage_plan_t stage_plan_entry[PLANS];
+
+  // Job intake of the combiner
+  sx_harq_intake u_intake (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .job_valid (job_valid),
+      .job_decode(job_decode),
+      .job_ready (job_ready),
+      .snap_valid(snap_valid),
+      .snap_ready(snap_ready),
+      .plan_valid(in_valid),
+      .plan_ready(in_ready)
+  );
 
   // Bring the plan table out flat
   always_comb begin

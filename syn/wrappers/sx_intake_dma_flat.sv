@@ -1,10 +1,8 @@
-// Lookaside LLR reader layout part
+// Lookaside LLR reader with flat ports
 
-module sx_intake_dma_part
+module sx_intake_dma_flat
   import sx_pkg::*;
-#(
-    localparam int JOB_DEPTH = 8
-) (
+(
     input  logic                  clk,
     input  logic                  rst_n,
     // Jobs in queue order
@@ -74,10 +72,8 @@ module sx_intake_dma_part
   assign llr_tdata      = llr_out.tdata;
   assign llr_tlast      = llr_out.tlast;
 
-  // Reader with a job queue of 8 instead of 32
-  sx_intake_dma #(
-      .JOB_DEPTH(JOB_DEPTH)
-  ) u_dma (
+  // Reader
+  sx_intake_dma u_dma (
       .clk         (clk),
       .rst_n       (rst_n),
       .job_valid   (job_valid),
