@@ -556,7 +556,7 @@ again with the present ones.
 |---|---|---|---|---|---|---|---|---|---|
 | `sx_job_front` | `sx_front_deliver_part` | the job delivery and its job table | 11,048 | 6 | 1,174.3 / 1,494.6 | 104.2 / 40.6 | 0 | 46.3 min, 6.45 GB | passes (current SDC, RTL of 7da1c2f) |
 | | `sx_front_calc` | the whole job calculator | 12,274 | 0 | 1,186.4 / 1,521.3 | 91.7 / 43.0 | 0 | 24.1 min, 5.20 GB | passes (current SDC, RTL of 7da1c2f) |
-| | `sx_front_queue_part` | the APB registers, the job queue and the dispatch | 25,877 after synthesis | 0 | 235.9 / not reached, after global routing | not reached | not reached | 40.8 min, 9.75 GB | killed in detailed routing when the shared machine ran short of memory, not resumed |
+| | `sx_front_queue_part` | the APB registers, the job queue and the dispatch | 24,587 | 0 | 247.2 / 443.2 | 97.2 / 47.0 | 0 | 85.9 min over two runs, 9.30 GB | passes (current SDC, RTL of 7da1c2f; detailed routing resumed once after the shared machine ran short of memory) |
 | | `sx_front_status_part` | the unit's own logic, registers, dispatch and status table, with stand-ins for the queue, calculator and delivery | 26,752 after synthesis | 3 | not run | not run | not run | | not laid out |
 | `sx_llr_intake` | `sx_llr_intake_part` | the whole unit at one of its eight LLR bit planes | 23,071 | 0 | 412.6 / 517.0 | 91.7 / 42.7 | 0 | 24.8 min, 10.82 GB | passes (current SDC, RTL of 7da1c2f, 25 % utilization) |
 | `sx_rate_recovery` | `sx_raterec_setup` | the job setup | 5,023 | 0 | 1,292.4 / 1,582.3 | 55.1 / 26.6 | 0 | 11.7 min, 4.73 GB | passes (current SDC, RTL of 7da1c2f) |
@@ -784,8 +784,8 @@ summary:
   staging and context parts, the node-processor group part, the result
   writer part, the store group part and the gather). Not passed: the
   node-processor check-store part (OpenSTA stops with signal 11 in the
-  floorplan), the job queue part and the whole LLR reader (both killed in
-  detailed routing when the shared machine ran short of memory), the job status part (not
+  floorplan), the whole LLR reader (killed in detailed routing when
+  the shared machine ran short of memory), the job status part (not
   run), and the store bit-plane part, which routes and meets timing but
   fails its check on the empty time log of its first run. The shift network's bit-plane part met
   setup and hold after global routing and was killed the same way in
