@@ -140,7 +140,7 @@ pnr: syn-tools
 	$(PNR_PLAN_PY) check || status=1; \
 	$(PNR_PLAN_PY) run --make "$(PNR_MAKE)" --cores $(PNR_CORES) \
 		$(if $(PNR_JOBS),--jobs $(PNR_JOBS)) $(if $(PNR_MEMORY_GB),--memory-gb $(PNR_MEMORY_GB)) || status=1; \
-	$(PNR_PLAN_PY) summary --python $(PYTHON) || status=1; \
+	$(PNR_PLAN_PY) summary --python $(PYTHON) --settings "$(PNR_SETTINGS)" || status=1; \
 	if [ $$status -ne 0 ]; then echo "pnr: FAILED"; else echo "pnr: every layout of the plan passed"; fi; \
 	exit $$status
 else
@@ -164,7 +164,7 @@ pnr-plan-check:
 
 # Judge the layouts of the plan from their work folders, without running any
 pnr-summary:
-	@$(PNR_PLAN_PY) summary --python $(PYTHON)
+	@$(PNR_PLAN_PY) summary --python $(PYTHON) --settings "$(PNR_SETTINGS)"
 
 # Run the flow of a part up to one step (make pnr-step PNR_UNIT=<part>
 # PNR_STEP=floorplan), to check its synthesis or macro placement before a

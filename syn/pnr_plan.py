@@ -26,10 +26,6 @@ CORE = "sx_ldpc_core"
 # gives them
 SYNTH_DEFINES = {"SX_ASAP7_MACROS"}
 
-# Settings that make pnr copies beside the sources
-PNR_SETTINGS = ("syn/config.mk", "syn/constraint.sdc", "syn/pnr_buffer_limit.tcl",
-                "syn/pnr_module_ports.tcl", "syn/pnr_macro_rows.tcl")
-
 DESIGN_UNITS = ("module", "interface", "package", "program", "checker", "class")
 HARMLESS_DIRECTIVES = {"timescale", "default_nettype", "resetall"}
 
@@ -990,10 +986,10 @@ def read_check_output(text, name):
     return figures
 
 
-def changed_sources(root, work, layout, filelist):
+def changed_sources(root, work, layout, filelist, settings):
     """Name the copied sources and settings that differ from the present ones."""
     files, _, _ = layout_sources(root, layout, filelist)
-    files += [root / name for name in PNR_SETTINGS]
+    files += [root / name for name in settings]
     source_dir = work / "src"
     changed = []
     expected = set()
@@ -1006,7 +1002,7 @@ def changed_sources(root, work, layout, filelist):
     return changed + extra
 
 
-def summary(root, plan_path, pnr_root, python):
+def summary(root, plan_path, pnr_root, python, settings):
     """Judge every layout of the plan from its work folder and print one table."""
     lines, _ = read_plan(plan_path)
     layouts = distinct_layouts(lines)
@@ -1049,7 +1045,7 @@ def summary(root, plan_path, pnr_root, python):
             except PlanError as error:
                 reason = f"pnr_check.py output: {error}"
             if reason is None:
-                changed = changed_sources(root, work, name, FILE_LISTS[entry["sources"]])
+                changed = changed_sources(root, work, name, FILE_LISTS[entry["sources"]], settings)
                 if changed:
                     reason = f"sources or settings changed since the layout: {' '.join(changed)}"
                     row["result"] = "STALE"
@@ -1083,6 +1079,8 @@ def main():
     parser.add_argument("--pnr-root", default="build/syn/pnr")
     parser.add_argument("--make", default="make")
     parser.add_argument("--python", default=sys.executable)
+    parser.add_argument("--settings", default="",
+                        help="the settings that make pnr copies beside the sources (PNR_SETTINGS)")
     parser.add_argument("--cores", type=int, default=os.cpu_count())
     parser.add_argument("--jobs", type=int, default=0)
     parser.add_argument("--memory-gb", type=float, default=0.0)
@@ -1100,7 +1098,10 @@ def main():
             jobs = args.jobs or max(1, os.cpu_count() // args.cores)
             memory_gb = args.memory_gb or memory_total_gb() - 2.0
             return run(root, plan_path, args.make, args.cores, jobs, memory_gb, pnr_root)
-        failures = summary(root, plan_path, pnr_root, args.python)
+        settings = args.settings.split()
+        if not settings:
+            raise PlanError("summary needs the settings that make pnr copies (--settings)")
+        failures = summary(root, plan_path, pnr_root, args.python, settings)
         try:
             errors, not_held = check(root, plan_path, quiet=True)
             verdict = f"{errors} errors in the plan, {not_held} modules of units held by no layout"
