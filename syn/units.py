@@ -39,28 +39,31 @@ def sources(path, root, seen=None):
     return seen
 
 
+def last_module(path, root):
+    """Name the module of the last file of a file list, or None."""
+    files = sources(path, root)
+    modules = MODULE.findall((root / files[-1]).read_text()) if files else []
+    return modules[-1] if modules else None
+
+
 def unit_tops(path, root):
     """Name the module of the last file of each unit list."""
     tops = []
     for kind, entry in read_list(path, root):
         if kind != "list" or entry in SHARED_LISTS:
             continue
-        files = sources(entry, root)
-        if not files:
-            continue
-        modules = MODULE.findall((root / files[-1]).read_text())
-        if modules:
-            tops.append(modules[-1])
+        top = last_module(entry, root)
+        if top is not None:
+            tops.append(top)
     return tops
 
 
 def list_top(path, root):
-    """Name the module of the last file of a file list."""
-    files = sources(path, root)
-    modules = MODULE.findall((root / files[-1]).read_text()) if files else []
-    if not modules:
+    """Name the module of the last file of a file list, which must have one."""
+    top = last_module(path, root)
+    if top is None:
         raise SystemExit(f"units: {path}: no module in its last file")
-    return modules[-1]
+    return top
 
 
 def inner_units(path, root, besides):
