@@ -547,9 +547,10 @@ other layouts on the shared machine. "Current SDC" marks a run with the
 present SDC. The synthesized RTL of every row that names 7da1c2f is that of
 a61e3e9 too. Since then the combiner's job intake and the core's count of
 open soft-buffer writes were moved into modules of their own, and the
-sections of `syn/config.mk` of other layouts were added, so no row ran with
-the present `syn/config.mk` and plain `make pnr` would lay each of them out
-again. Rows that name an older SDC or older RTL have not been laid out
+sections of `syn/config.mk` of other layouts were added. Only the planner
+part ran with the present sources and settings (`make pnr-summary` compares
+each work folder's copies with them), so plain `make pnr` would lay every
+other row out again. Rows that name an older SDC or older RTL have not been laid out
 again with the present ones.
 
 | Unit | Layout | Holds | Cells | Macros | Setup WC / BC (ps) | Hold WC / BC (ps) | Router DRC | Run time, peak memory | Result |
@@ -779,7 +780,7 @@ summary:
   not shown to pass. `make pnr-plan-check` passes, so every module of every
   unit is held by a layout of the plan. Of the layouts of the plan, those
   marked "passes" in the layout table pass `make pnr-check` when run alone,
-  none of them with the present `syn/config.mk`. Six passed only under an
+  only the planner part with the present `syn/config.mk`. Six passed only under an
   older SDC or on older RTL and have not been laid out again (the HARQ
   staging and context parts, the node-processor group part, the result
   writer part, the store group part and the gather). Not passed: the
